@@ -1,0 +1,140 @@
+=====================================
+Pathankot-PHY Slice Design Description
+=====================================
+
+1 Structure
+===========
+
+The slice is one synchronous block on ``pk_clk``. The top level ``pk_slice``
+holds only the reset synchronizer, the unit instances and their wiring. Every
+unit has a prefix that starts the names of the signals it drives, and
+pipeline registers carry a stage suffix (``_s1``, ``_s2``). The units are
+listed in the table below.
+
+======  ========================  ============================================
+Prefix  Unit                      Contents
+======  ========================  ============================================
+cod     Lane codec                Encoder (16 lanes), decoder (18 lanes), read
+                                  and write CRC, write-CRC queue, read output
+aln     Alignment                 RX input register, 3-word window, position
+                                  select, gate delay line with tags, TX
+                                  pattern mux and symbol delay, busy bits
+pat     Pattern engine            Ternary PRBS generators and checker, DRAM
+                                  pattern-register loading, WRTR data
+thr     Threshold calibration     Offset cancellation, threshold sweeps
+tim     Timing training           Read gate, read phase, write phase
+eye     Eye scanner               Threshold-by-phase scan into a RAM
+mon     Error monitor             Exact counters, windowed counts, alarms
+dft     Drift tracker             Refresh-gap probing, shadow steps, verify
+upd     Update controller         Settings store, PHY-update handshake,
+                                  retrain escalation
+seq     Training sequencer        Step order, retries, dead lanes, command
+                                  path with delay and ownership
+reg     Registers                 APB slave, configuration, status, interrupts
+======  ========================  ============================================
+
+2 Internal Interfaces
+=====================
+
+2.1 Command path
+----------------
+
+Every command, from the controller or from an engine, is taken at the head of
+the command path. The clock in which it is taken is its issue clock, shown on
+``seq_iss_valid`` and ``seq_iss_op``. It reaches ``dram_cmd_*`` exactly
+CMD_DELAY clocks later. The alignment unit uses the issue clock to set busy
+bits and the DRAM-port clock to time the gate delay line.
+
+An engine offers a command on ``X_cmd_valid``, ``X_cmd_op`` and
+``X_cmd_addr`` and holds it until ``X_cmd_ready``. The command is issued in
+the clock in which both are high. The sequencer raises ready only for the
+owner and only when no command of higher priority takes the clock. The order
+is controller, slice REF, pattern-register MRW, sequencer MRW, owner.
+
+For a WRTR issued in clock *i*, the sequencer pulses ``seq_txpat_req`` in
+clock *i* + CMD_DELAY + WL - 4 and the pattern engine drives ``pat_tx_valid``
+and ``pat_tx_sym`` in the next clock. This is the clock in which the encoder
+would present a controller burst for the same slot.
+
+2.2 Write data
+--------------
+
+``dfi_wrdata_en`` in clock *t* gives ``cod_tx_valid`` and ``cod_tx_sym`` in
+clock *t* + 3 (input register and two encoder stages). The alignment unit
+takes ``cod_tx_*`` or ``pat_tx_*`` in clock *z* into its pattern mux register
+and drives ``afe_tx_sym`` from its output register in clock *z* + 2, with each
+lane's symbol delay applied there. Symbols that a delay pushes past symbol 39
+go out in the next clock, and ``afe_tx_en`` covers both clocks.
+
+2.3 Framed bursts
+-----------------
+
+``aln_rx_valid``, ``aln_rx_tag`` and ``aln_rx_sym`` carry one framed burst of
+all 18 lanes in the clock *f* = *c* + GATE for a read or RDTR on the DRAM port
+in clock *c*, and *f* = *c* + WL + WCRCL - RL + GATE for the returned CRC of a
+WR. The tag is DATA for RD, TRAIN for RDTR and WCRC for a write CRC.
+``aln_raw_sym`` is the AFE input register, every clock.
+
+The codec decodes DATA and WCRC bursts. For each it gives ``cod_ill_valid``
+with the number of illegal pairs per lane (DQ lanes are zero for WCRC) and
+``cod_crc_valid`` with ``cod_crc_write`` and a failure bit per group.
+
+The pattern engine checks TRAIN bursts. For each it pulses ``pat_res_valid``
+in frame order, with per-lane counts of symbol errors (0 to 40), of upper-bit
+errors and of lower-bit errors.
+
+2.4 Pattern modes
+-----------------
+
+An engine sets the pattern mode by holding ``X_pat_valid`` with
+``X_pat_mode`` until ``pat_mode_done`` pulses. The pattern engine serves only
+the owner. It issues the MRW writes that the mode needs through its own
+command port, and pulses done once they are issued, so every RDTR issued after
+the pulse returns the new mode. A request for the current mode is done at once.
+
+The LOOP mode sets the DRAM's FIFO mode. Each WRTR then sends every DQ lane's
+next 40 trits of the pattern engine's own TX generator, and the checker
+compares each RDTR burst on the DQ lanes with the matching sent burst, in
+order. The EDC lanes keep their PRBS.
+
+2.5 Engine step control and probes
+----------------------------------
+
+The sequencer starts an engine with a one-clock ``seq_X_start``, and holds
+``seq_step`` and ``seq_lanes`` (lanes to train) until the engine's one-clock
+``X_done``, which carries ``X_pass``. ``seq_abort`` ends the owner's step at
+once without done. The engine then drops all probe enables.
+
+While ``seq_owner`` names an engine, the settings store drives each lane
+setting from that engine's probe where its enable is high and from live
+elsewhere. An engine changes a probe of lane *l* only while ``aln_busy[l]`` is
+low. ``X_ld`` loads, for every lane whose probe enable is high, the probe value
+into live, shadow and previous in one clock. Timing training also loads the
+gate delay with ``tim_prb_gate_en``.
+
+2.6 Refresh gaps and tracking
+-----------------------------
+
+A REF from the controller starts a refresh gap at its issue clock. The
+sequencer pulses ``seq_gap_start``, holds ``seq_gap_active`` and counts
+``seq_gap_left`` down to the clock in which the controller may issue its next
+command. With tracking enabled the tracker owns the bus and the probes during
+the gap until it pulses ``dft_gap_done``. It must have restored every probe
+and framed every burst early enough that a controller burst issued when
+``seq_gap_left`` reaches zero meets settled lanes.
+
+The tracker posts shadow steps with ``dft_sh_we_*`` when its gap ends, and
+rolls a lane back with ``dft_rollback``. ``upd_trk_hold`` is high while a
+tracking request is pending or a window runs, and the tracker then skips its
+dither probes but still verifies the last swap. ``upd_swap_evt`` marks the
+clock of a swap.
+
+2.7 Update controller and sequencer
+-----------------------------------
+
+``upd_bus_own`` is high while a granted window gives the slice the bus.
+``upd_retrain_go`` and ``upd_scan_go`` pulse at the grant of a retrain or an
+eye-scan request, and ``seq_retrain_done`` pulses when that job has finished
+and tRFC has elapsed since the slice's last REF. ``mon_retrain_req`` is high
+while any alarm that may cause a retrain is raised, and ``mon_all_clear`` is
+high once no alarm has been raised for one full window.

@@ -1,0 +1,661 @@
+==========================================
+Pathankot-PHY Slice Interface Specification
+==========================================
+
+1 Design
+========
+
+The slice ``pk_slice`` is the digital half of one PAM3 graphics-DRAM PHY slice
+with 16 DQ lanes and 2 EDC lanes. Every lane runs at 32 Gb/s, which is 40
+ternary symbols per lane in each clock of the PHY logic clock ``pk_clk``
+(533 MHz, 1.875 ns). One clock of symbols on every lane is one burst, so the
+slice moves 960 data bits per clock in each direction.
+
+Toward the memory controller the slice presents a DFI-style command, write
+data, read data and PHY-update interface. Toward the analog front end (AFE)
+it drives symbol words, phase-interpolator (PI) codes, slicer threshold codes
+and termination enables, and it receives sampled symbol words. Toward the
+DRAM it drives a command port. Software reaches it through APB3.
+
+The slice has one clock and one reset domain. ``pk_rst_n`` asserts
+asynchronously and is released through a two-flop synchronizer, so the logic
+leaves reset on the second rising edge of ``pk_clk`` after ``pk_rst_n`` rises.
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+The ports of ``pk_slice`` are listed in the table below. A lane-indexed bus
+holds lane *l* in bits ``[w*l + w-1 : w*l]`` for a field of width *w*. RX lanes
+0 to 15 are DQ lanes and RX lanes 16 and 17 are the EDC lanes of byte groups
+0 and 1. TX buses cover the 16 DQ lanes only.
+
+=====================  =====  ======  ==========================================
+Port                   Dir    Width   Function
+=====================  =====  ======  ==========================================
+``pk_clk``             in     1       PHY logic clock
+``pk_rst_n``           in     1       Reset, active low, asynchronous assert
+``dfi_cmd_valid``      in     1       Command valid
+``dfi_cmd_op``         in     3       Command opcode (section 4.1)
+``dfi_cmd_addr``       in     32      Burst address or MRW payload
+``dfi_wrdata_en``      in     1       Write burst valid
+``dfi_wrdata``         in     960     Write burst, lane-major
+``dfi_rddata_en``      in     1       Read enable, with every RD
+``dfi_rddata_valid``   out    1       Read burst valid
+``dfi_rddata``         out    960     Read burst, lane-major
+``dfi_rddata_err``     out    1       Read burst error flag
+``dfi_phyupd_req``     out    1       PHY-update request
+``dfi_phyupd_type``    out    2       PHY-update type
+``dfi_phyupd_ack``     in     1       PHY-update acknowledge
+``dfi_init_complete``  out    1       Training done, controller owns the bus
+``dram_cmd_valid``     out    1       DRAM command valid
+``dram_cmd_op``        out    3       DRAM command opcode
+``dram_cmd_addr``      out    32      DRAM burst address or MRW payload
+``afe_rx_sym``         in     18x80   Sampled symbols, 40 per lane
+``afe_tx_sym``         out    16x80   Transmit symbols, 40 per lane
+``afe_tx_en``          out    1       Transmit drive enable
+``afe_rx_pi``          out    18x6    RX PI code per lane
+``afe_tx_pi``          out    16x6    TX PI code per lane
+``afe_thr_upper``      out    18x7    Upper slicer threshold DAC code
+``afe_thr_lower``      out    18x7    Lower slicer threshold DAC code
+``afe_term_en``        out    18      Receiver termination enable
+``psel``               in     1       APB select
+``penable``            in     1       APB enable
+``pwrite``             in     1       APB write
+``paddr``              in     16      APB byte address
+``pwdata``             in     32      APB write data
+``prdata``             out    32      APB read data
+``pready``             out    1       APB ready
+``pslverr``            out    1       APB error
+``irq``                out    1       Interrupt, level, active high
+=====================  =====  ======  ==========================================
+
+2.2 Build parameters
+--------------------
+
+Two parameters of ``pk_slice`` leave units out of a build. The table below
+lists them.
+
+==================  =======  =================================================
+Parameter           Default  Effect when 0
+==================  =======  =================================================
+``PK_EYESCAN_EN``   1        No eye scanner and no result RAM. EYE_CTRL.START is
+                             ignored and the RAM window reads as zero.
+``PK_TRACKER_EN``   1        No drift tracker. Refresh gaps are not used and
+                             shadow settings change only by register overrides.
+==================  =======  =================================================
+
+3 Symbols, Line Code and CRC
+============================
+
+3.1 Symbols
+-----------
+
+A symbol is two bits in thermometer form, the upper slicer bit over the lower
+one. Symbol *i* of a lane word sits in bits ``[2i+1:2i]`` and symbol 0 is the
+earliest in time.
+
+=========  ======  ======================================================
+Code       Level   Meaning
+=========  ======  ======================================================
+``2'b00``  -1      Both slicers low
+``2'b01``  0       Lower slicer high, upper low
+``2'b11``  +1      Both slicers high
+``2'b10``  none    Bubble, upper high and lower low. Never transmitted.
+=========  ======  ======================================================
+
+3.2 Line code
+-------------
+
+Three data bits map to one pair of symbols. Pair *k* of a lane word is
+symbols 2k and 2k+1 and carries bits ``[3k+2:3k]`` of the lane's 60-bit word.
+DFI data is lane-major, so bits ``[60p+59:60p]`` belong to DQ lane *p*. The
+pair for each 3-bit value and the ninth, illegal pair are defined in the
+localparam include file ``pk_code.vh``, which can be replaced without a change
+to any logic. The house table is given below as (first, second) levels.
+
+=======  ========  =======  ========
+Value    Pair      Value    Pair
+=======  ========  =======  ========
+0        (-1, -1)  4        (0, +1)
+1        (-1, 0)   5        (+1, -1)
+2        (-1, +1)  6        (+1, 0)
+3        (0, -1)   7        (+1, +1)
+illegal  (0, 0)
+=======  ========  =======  ========
+
+A received pair that is the illegal pair or holds a bubble is an illegal
+pair. It decodes to value 0 and is counted.
+
+3.3 Burst CRC and EDC word
+--------------------------
+
+Each byte group *g* (DQ lanes 8g to 8g+7) has its own CRC over its 480 data
+bits, which are bits ``[480g+479:480g]`` of the burst. The register starts at
+``PK_CRC_INIT`` and takes one data bit per step, bit 0 of the group first:
+the feedback is the register's top bit XOR the data bit, the register shifts
+left by one and, when the feedback is 1, is XORed with ``PK_CRC_POLY``. There
+is no reflection and no final inversion. The house CRC is 16 bits wide with
+polynomial 0x1021 and initial value 0xFFFF.
+
+The DRAM returns the CRC on the group's EDC lane as a 60-bit EDC word. The CRC
+occupies bits ``[PK_CRC_W-1:0]`` and bits ``[59:PK_CRC_W]`` are the hold
+pattern ``PK_EDC_HOLD``. The EDC word is line-coded like a DQ lane. A CRC
+failure is any difference between the received EDC word and the expected one,
+hold bits included.
+
+4 DFI Interface
+===============
+
+4.1 Commands
+------------
+
+A command is taken in every clock in which ``dfi_cmd_valid`` is high. The
+opcodes are listed in the table below. A valid command with opcode NOP or 7
+is ignored.
+
+======  ======  ==============================================================
+Code    Name    Use
+======  ======  ==============================================================
+0       NOP     None
+1       RD      Read burst from address ``dfi_cmd_addr``
+2       WR      Write burst to address ``dfi_cmd_addr``
+3       REF     All-bank refresh, the DRAM is busy for tRFC
+4       MRW     Mode-register write, ``addr[23:16]`` register, ``addr[15:0]``
+                data
+5       RDTR    Read-training burst from the DRAM's training source
+6       WRTR    Write-training burst into the DRAM's training FIFO
+======  ======  ==============================================================
+
+Every command that the slice takes, from the controller or from the slice
+itself, appears unchanged on the DRAM command port exactly ``CMD_DELAY``
+clocks later. ``CMD_DELAY`` is 1 to 8 (TIMING register, default 4).
+
+4.2 Write timing
+----------------
+
+The controller drives ``dfi_wrdata_en`` and ``dfi_wrdata`` exactly tWRLAT
+clocks after the clock of its WR, where
+
+    tWRLAT = CMD_DELAY + WL - 6
+
+and WL is the DRAM write latency in the TIMING register. The slice publishes
+tWRLAT in the LATENCY register. A setting that makes tWRLAT negative is not
+supported. ``dfi_wrdata_en`` in clock *t* puts the burst on ``afe_tx_sym`` in
+clock *t*+5, so it leaves the pins in the interval of clock *t*+6, which is
+the DRAM's write interval for the WR (section 6.2).
+
+4.3 Read timing
+---------------
+
+The controller raises ``dfi_rddata_en`` in the clock of each RD and in no other
+clock. The burst returns with ``dfi_rddata_valid`` exactly tRDLAT clocks after
+the RD, where
+
+    tRDLAT = CMD_DELAY + GATE + 5
+
+and GATE is the trained slice gate delay. Both tRDLAT and GATE are published in
+the LATENCY register once ``dfi_init_complete`` is high. Read bursts return in
+issue order and back-to-back RD commands return back-to-back bursts.
+
+``dfi_rddata_err`` is high with a burst that held an illegal pair on any DQ
+lane or a CRC failure in either byte group. The data of an illegal pair reads
+as value 0.
+
+4.4 Controller rules
+--------------------
+
+There is no backpressure. The slice checks the rules in the table below and
+sets the named bit of the PROTO register and the PROTO interrupt when one is
+broken. It keeps running in every case.
+
+====  ==========================================================  ===============
+Bit   Rule                                                        On violation
+====  ==========================================================  ===============
+0     No command while the slice owns the bus (section 4.5)       Command passed
+                                                                  through, the
+                                                                  slice's command
+                                                                  in that clock
+                                                                  is held and its
+                                                                  step abandoned
+1     ``dfi_rddata_en`` high exactly with every RD                Flag only
+2     ``dfi_wrdata_en`` high exactly tWRLAT clocks after every    Burst sent as
+      WR                                                          given
+3     A write's returned CRC never meets a read burst on the      Both words
+      EDC lanes                                                   framed as the
+                                                                  read, write
+                                                                  CRC counted as
+                                                                  failed
+4     ``dfi_phyupd_ack`` high only while ``dfi_phyupd_req`` is    Ignored
+      high (section 5)
+====  ==========================================================  ===============
+
+4.5 Bus ownership
+-----------------
+
+The slice owns the command bus, and the controller must issue no command, in
+these cases:
+
+- from reset until ``dfi_init_complete`` rises;
+- while ``dfi_phyupd_ack`` is high;
+- from a REF issued by the controller until tRFC clocks after it, the refresh
+  gap, which the drift tracker uses.
+
+When the slice owns the bus for longer than tREFI it issues REF itself, no more
+than tREFI clocks after the previous REF on the DRAM port from any source.
+``dfi_init_complete`` rises, and an acknowledged retrain or eye-scan request is
+dropped, only once tRFC has elapsed since the last REF that the slice issued,
+so the controller's first command never meets a refresh it cannot see.
+
+5 PHY-Update Handshake
+======================
+
+5.1 Types
+---------
+
+The type on ``dfi_phyupd_type`` is stable while ``dfi_phyupd_req`` is high.
+The table below lists the types.
+
+====  ==========  ===========================================================
+Type  Name        Window
+====  ==========  ===========================================================
+0     Tracking    Drain, swap of shadow into live, release. At most 32 clocks
+                  of blocked traffic.
+1     Retrain     Training from the programmed restart step
+2     Eye scan    One eye scan (section 9.6)
+====  ==========  ===========================================================
+
+5.2 Rules
+---------
+
+A grant is ``dfi_phyupd_ack`` sampled high in a clock in which
+``dfi_phyupd_req`` is high. A grant in the clock in which the response timeout
+expires counts as a grant.
+
+The controller drops ``dfi_phyupd_ack`` within ACK_LATENCY clocks after the
+request falls (PHYUPD register, default 4, at most 8) and issues commands again
+once the acknowledge is low. An acknowledge sampled high while the request is
+low, including the first clock after a withdrawal, is ignored and sets PROTO
+bit 4.
+
+If no grant arrives within RESP_TIMEOUT clocks of the request rising, the slice
+withdraws the request, keeps its live settings and its pending shadow, raises
+the UPD_TIMEOUT interrupt, and requests again after BACKOFF clocks. After any
+withdrawal the request stays low until the acknowledge has been low for
+ACK_LATENCY consecutive clocks, so a late acknowledge of a withdrawn request is
+never taken as the grant of the next one.
+
+5.3 Tracking window
+-------------------
+
+A tracking request is raised when a shadow setting differs from live, no sooner
+than MIN_INTERVAL clocks after the last update and never while a refresh gap is
+in use. After the grant the slice waits until no lane is busy, copies live into
+previous and shadow into live for every lane in one clock, and drops the
+request once a command issued by the controller in the following clock could
+no longer reach a pin within SETTLE clocks of the change. The traffic blocked
+by one window, from the controller's last command before the acknowledge to
+its first command after it, is at most 32 clocks.
+
+A lane is busy from the clock of a command that makes a burst on it (RD, RDTR
+and WR, WRTR) until that burst has been framed or has left the pins. A WR also
+keeps both EDC lanes busy until its returned CRC word has been compared. If a
+lane is still busy WIN_DEADLINE clocks after the grant, the window ends as a
+timeout: no swap, live kept, request dropped, the UPD_DEADLINE interrupt, and a
+new request after BACKOFF clocks.
+
+The first refresh gap after a swap measures every setting that the swap
+changed, and a lane whose errors exceed the baseline measured before the swap
+by more than ROLLBACK_MARGIN is rolled back in that gap: previous is copied
+into live and into shadow, so the same value is not requested again. The check
+runs even while a request is pending.
+
+5.4 Retrain and escalation
+--------------------------
+
+A monitor alarm on the slice or on a lane that is not dead, or a TRAIN_START
+written after ``dfi_init_complete``, makes the slice request a retrain. A
+tracking window in progress is finished first and a pending tracking request is
+withdrawn, with no backoff, so the retrain request rises within 1,024 clocks of
+the alarm crossing. After the grant the sequencer trains from RESTART_STEP and
+drops the request when done (section 4.5). The monitor's windowed counts and
+alarms are cleared when a retrain completes. After RETRAIN_LIMIT retrains with
+no clear interval of one monitor window between them, escalation stops and the
+ESCALATION interrupt is raised.
+
+6 DRAM Command Port and DRAM Behaviour
+======================================
+
+6.1 Command port
+----------------
+
+``dram_cmd_valid``, ``dram_cmd_op`` and ``dram_cmd_addr`` carry one command a
+clock in the encoding of section 4.1. The slice expects the DRAM behaviour in
+the rest of this section, which the DRAM model of the testbench implements.
+
+6.2 Burst timing
+----------------
+
+All times are in unit intervals (UI), 40 to a clock, counted from the start of
+clock 0 at the DRAM's pins. The table below gives the DRAM's burst timing for a
+command on its port in clock *c*.
+
+=======  ====================================================================
+Command  Timing
+=======  ====================================================================
+RD       Symbol *j* of the burst is driven during [40(c+RL)+j, 40(c+RL)+j+1)
+         on every DQ lane, and the EDC word of each group on its EDC lane.
+RDTR     As RD, from the training source of each lane (section 6.4)
+WR       Symbol *j* is sampled at 40(c+WL) + 8.5 + j on every DQ lane. The
+         EDC word of the received data is driven as a read burst starting at
+         40(c+WL+WCRCL).
+WRTR     As WR, the 40 sampled symbols of every DQ lane are pushed into the
+         training FIFO. No CRC is returned.
+REF      The array is busy until clock c+tRFC. RD and WR are illegal then;
+         MRW, RDTR and WRTR are served.
+=======  ====================================================================
+
+When no burst is driven, the DRAM leaves every lane at the middle level. The
+DRAM decodes an illegal received pair as value 0 before it computes a write
+CRC or stores the data. From its first command on, the DRAM requires a REF at
+least every 2 x tREFI clocks.
+
+6.3 Mode registers
+------------------
+
+The DRAM's mode registers are listed in the table below. Unlisted addresses
+are ignored.
+
+=========  =======================================================================
+Address    Contents
+=========  =======================================================================
+0          RL, 4 to 16 (default 8)
+1          WL, 1 to 8 (default 2)
+2          WCRCL, write-CRC latency, 1 to 8 (default 4)
+3          Bit 0: RDTR returns the training FIFO on DQ lanes
+4 to 8     Fixed pattern, symbols 8(a-4) to 8(a-4)+7 of the 40, two bits
+           each, symbol 8(a-4) in bits [1:0]
+9          Aggressor PRBS seed
+16 to 33   Source of lane a-16: bits [1:0] source (0 own PRBS, 1 aggressor
+           PRBS, 2 fixed pattern, 3 constant), bits [3:2] constant symbol code,
+           bit 4 invert (level negated)
+48 to 65   PRBS seed of lane a-48
+=========  =======================================================================
+
+6.4 Training source
+-------------------
+
+Each lane has its own ternary PRBS generator and the DRAM has one aggressor
+generator. A generator is the recurrence s(t) = s(t-3) + s(t-8) mod 3, whose
+polynomial x^8 + 2x^5 + 2 is primitive over GF(3), so a non-zero seed repeats
+after 6,560 trits. A seed write loads s(0) to s(7) from seed bits ``[2i+1:2i]``
+for s(i), a field value of 3 being read as 0. The m-th RDTR after the load
+returns s(8+40m+j) as symbol *j*. Trit 0, 1 and 2 are levels -1, 0 and +1. Every
+generator advances 40 trits on every RDTR whatever its lane's source.
+
+In FIFO mode (MR3 bit 0) an RDTR pops the oldest entry of the 8-entry training
+FIFO onto the DQ lanes and the EDC lanes return their pattern source. An empty
+FIFO returns the middle level. A WRTR into a full FIFO is dropped.
+
+7 AFE Interface
+===============
+
+7.1 Symbol timing
+-----------------
+
+Symbol *i* of a lane's ``afe_tx_sym`` word in clock *y* is launched at
+40(y+1) + i + PI/64 UI, where PI is the lane's ``afe_tx_pi`` code, and reaches
+the DRAM after the channel's own skew. ``afe_tx_en`` is high in every clock in
+which a TX word carries a burst symbol.
+
+The symbols sampled in the pin interval of clock *x* are presented on
+``afe_rx_sym`` in clock *x*+1. Sample *n* of an RX lane (symbol *n* mod 40 of
+interval floor(*n*/40)) is taken at *n* + PI/64 UI, where PI is the lane's
+``afe_rx_pi`` code.
+
+7.2 Thresholds, termination and settling
+----------------------------------------
+
+A DAC code *k* sets its slicer at (k - 64) LSB. The nominal levels -1, 0 and
++1 are at -48, 0 and +48 LSB, so the nominal thresholds are codes 88 and 40.
+With its termination enabled and no driver, a lane sits at the middle level.
+
+After a change of a lane's RX PI code or of either threshold code, that lane's
+samples are not valid for SETTLE clocks (TIMING register, default 4). After a
+change of a TX PI code, the lane's transmitted symbols are not valid for SETTLE
+clocks. Positions and symbol delays are digital and take effect at once.
+
+8 Lane Settings
+===============
+
+Every RX lane has a read phase and two thresholds, and every TX lane has a
+write phase. The table below gives their formats.
+
+============  =====  =========================================================
+Setting       Bits   Format
+============  =====  =========================================================
+Read phase    13     {position 0 to 80, RX PI 0 to 63}, 0 to 5,183 PI steps
+Upper thr.    7      DAC code
+Lower thr.    7      DAC code
+Write phase   10     {TX symbol delay 0 to 15, TX PI 0 to 63}
+Gate          6      Slice gate delay in clocks, one for the slice
+============  =====  =========================================================
+
+A read-phase step past PI 63 carries into the position, so the phase is a
+plain 13-bit count, and it saturates at 0 and 5,183. A lane's framed symbol *j*
+of a burst framed in clock *f* is its sample
+
+    n = 40(f - 6) + position + j
+
+taken at n + PI/64 UI. A read issued on the DRAM port in clock *c* is framed in
+clock *c* + GATE, so a lane with skew s UI (its symbols arrive s UI late) has
+its eye centre at read phase
+
+    P = 64 (40 (RL - GATE + 6) + s + 0.5).
+
+The write phase is a plain 10-bit count with the same carry. A lane with
+transmit skew s has its write eye centre at Q = 64 (8 - s).
+
+The settings store keeps three copies of every lane setting. Live drives the
+AFE and the alignment. Shadow holds the next value, written by the drift
+tracker and by register overrides. Previous holds the value before the last
+swap. A PI code and its position always change in the same clock.
+
+9 Registers
+===========
+
+9.1 APB
+-------
+
+The port is APB3 with 32-bit data and a 16-bit byte address. Every access
+completes with ``pready`` high in its access phase. An address outside the map
+of this section, or a read of the eye-scan RAM while a scan runs, completes with
+``pslverr`` high and reads zero. A write to a read-only register is ignored
+without error. While the slice is in reset ``pready`` is low.
+
+The access types used below are RW (read and write), RO (read only), W1S
+(write 1 to start, reads 0) and W1C (write 1 to clear). The exact error
+counters (CRC_RD0 to CRC_WR1 and every lane's ILLEGAL) saturate at
+0xFFFFFFFF and are cleared together by CTRL.MON_CLEAR.
+
+9.2 Global registers
+--------------------
+
+The global registers are listed in the table below. Reset values are in hex.
+
+======  ==============  ====  ========  ============================================
+Offset  Name            Type  Reset     Fields
+======  ==============  ====  ========  ============================================
+0x000   ID              RO    504B0100  Block identifier and version
+0x004   CTRL            W1S   0         [0] TRAIN_START, [1] RESTORE_START,
+                                        [2] UPDATE_REQ, [3] EYE_START,
+                                        [4] MON_CLEAR
+0x008   TRAIN_CFG       RW    000211FE  [8:1] STEP_EN, step *n* in bit *n* (all),
+                                        [15:12] RESTART_STEP (1),
+                                        [19:16] RETRIES (2)
+0x00C   STATUS          RO    0         [0] INIT_COMPLETE, [1] TRAINING,
+                                        [7:4] STEP, [8] UPD_WINDOW,
+                                        [10:9] RETRAIN state, [11] EYE_BUSY
+0x010   IRQ_STATUS      W1C   0         Interrupt causes, table in section 9.5
+0x014   IRQ_ENABLE      RW    0         Same bits as IRQ_STATUS
+0x018   LATENCY         RO    0         [3:0] tWRLAT, [13:8] GATE,
+                                        [22:16] tRDLAT
+0x01C   PROTO           W1C   0         Controller rule violations, section 4.4
+0x020   TIMING          RW    04042084  [3:0] CMD_DELAY (4), [8:4] RL (8),
+                                        [15:12] WL (2), [19:16] WCRCL (4),
+                                        [27:24] SETTLE (4)
+0x024   REFRESH         RW    00A00400  [15:0] tREFI (1024), [31:16] tRFC (160)
+0x028   PHYUPD          RW    04400100  [15:0] RESP_TIMEOUT (256),
+                                        [23:16] WIN_DEADLINE (64),
+                                        [27:24] ACK_LATENCY (4)
+0x02C   PHYUPD_TIME     RW    04000400  [15:0] BACKOFF (1024),
+                                        [31:16] MIN_INTERVAL (1024)
+0x030   TERM            RW    0003FFFF  [17:0] termination enable per lane
+0x034   RETRAIN         RW    00000003  [3:0] RETRAIN_LIMIT
+0x040   SWEEP           RW    01808002  [3:0] BURSTS_PER_POINT (2),
+                                        [11:4] PASS_TOL (0),
+                                        [19:12] MIN_WIDTH (8),
+                                        [26:20] HALF_LEVEL (24)
+0x044   SPAN            RW    00800080  [9:0] READ_SPAN (128),
+                                        [25:16] WRITE_SPAN (128)
+0x048   PATTERN         RW    0         [0] AGGRESSOR_EN
+0x04C   VICTIM          RW    0         [17:0] victim lanes
+0x050   TRAIN_CLOCKS    RO    0         Clocks taken by the last training
+0x054   RESTORE_GATE    RW    0         [5:0] gate delay loaded by RESTORE_START
+0x060   TRACK           RW    00202045  [0] ENABLE (1), [3:1] HYSTERESIS (2),
+                                        [11:4] D_MARGIN (4), [15:12] D_FLOOR (2),
+                                        [23:16] RANGE (32)
+0x064   VERIFY          RW    2         [7:0] ROLLBACK_MARGIN
+0x080   MON_CFG         RW    0000010A  [3:0] BUCKET_LOG2 (10), [8] ALARM_EN (1)
+0x084   LANE_ALARM      RW    00000040  [15:0] lane alarm level (64)
+0x088   SLICE_ALARM     RW    00000100  [15:0] slice alarm level (256)
+0x08C   ALARMS          RO    0         [17:0] lane alarms, [18] slice alarm
+0x090   SLICE_WINDOW    RO    0         [15:0] slice windowed count
+0x094   CRC_RD0         RO    0         Read CRC failures, group 0
+0x098   CRC_RD1         RO    0         Read CRC failures, group 1
+0x09C   CRC_WR0         RO    0         Write CRC failures, group 0
+0x0A0   CRC_WR1         RO    0         Write CRC failures, group 1
+0x0C0   EYE_CFG         RW    0         [4:0] LANE, [8] LOWER, [15:12] BURSTS
+0x0E0   LANE_PASS       RO    0         [17:0] lane passed training
+0x0E4   LANE_DEAD       RO    0         [17:0] lane dead
+0x0E8   LANE_CLAMP      RO    0         [17:0] tracker clamp flag
+0x0EC   LANE_LIMIT      RO    0         [17:0] tracker range-limit flag
+======  ==============  ====  ========  ============================================
+
+9.3 Per-lane registers
+----------------------
+
+Each RX lane *l* has a block of 16 registers at 0x100 + 0x40 *l*, listed in the
+table below. Write-phase fields read zero on the EDC lanes.
+
+======  ==========  ====  =========================================================
+Offset  Name        Type  Fields
+======  ==========  ====  =========================================================
+0x00    LIVE_RX     RO    [12:0] read phase, [22:16] upper thr., [30:24] lower thr.
+0x04    LIVE_TX     RO    [9:0] write phase
+0x08    SHADOW_RX   RW    As LIVE_RX. A write sets the shadow (override).
+0x0C    SHADOW_TX   RW    As LIVE_TX. A write sets the shadow (override).
+0x10    PREV_RX     RO    As LIVE_RX
+0x14    PREV_TX     RO    As LIVE_TX
+0x18    RESTORE_RX  RW    As LIVE_RX, loaded by RESTORE_START
+0x1C    RESTORE_TX  RW    As LIVE_TX, loaded by RESTORE_START
+0x20    EDGE_RX     RO    Read eye [12:0] first passing, [28:16] last passing
+0x24    EDGE_THR    RO    Upper eye [6:0] low, [14:8] high; lower eye
+                          [22:16] low, [30:24] high
+0x28    EDGE_TX     RO    Write eye [9:0] first passing, [25:16] last passing
+0x2C    OFFSET      RO    Slicer offset codes, [6:0] upper, [14:8] lower
+0x30    LANE_STAT   RO    [0] pass, [1] dead, [7:4] failing step, [8] clamp,
+                          [9] limit, [10] alarm
+0x34    ILLEGAL     RO    Exact illegal-pair count, saturating
+0x38    WINDOW      RO    [15:0] windowed illegal-pair count
+======  ==========  ====  =========================================================
+
+9.4 Eye-scan RAM window
+-----------------------
+
+The result RAM reads at 0x8000 to 0x9FFC, one 32-bit word per 4 bytes. Word
+*w* holds four 8-bit saturating error counts. Count *k* (bits [8k+7:8k]) of
+word *w* belongs to phase index w / 32 and threshold code 4 (w mod 32) + k.
+
+9.5 Interrupts
+--------------
+
+``irq`` is high while any bit of IRQ_STATUS is set with its IRQ_ENABLE bit.
+An event in the clock of a W1C write to its bit leaves the bit set. The causes
+are listed in the table below.
+
+===  ============  ==============================================================
+Bit  Name          Cause
+===  ============  ==============================================================
+0    TRAIN_DONE    Training or a retrain completed
+1    DEAD_LANE     A lane was marked dead
+2    PROTO         A controller rule was broken (PROTO register)
+3    UPD_TIMEOUT   A PHY-update request had no grant within RESP_TIMEOUT
+4    UPD_DEADLINE  A window reached WIN_DEADLINE with a lane busy
+5    CLAMP         A tracker shadow step was clamped at a range limit
+6    LIMIT         A tracker probe reached its floor near a range end
+7    ALARM         A monitor alarm was raised
+8    ESCALATION    Retrain escalation stopped at RETRAIN_LIMIT
+9    EYE_DONE      An eye scan completed
+10   ROLLBACK      A lane was rolled back after a swap
+===  ============  ==============================================================
+
+9.6 Software sequences
+----------------------
+
+Training starts only on CTRL.TRAIN_START, so software can program TIMING,
+REFRESH and the training registers first. Before ``dfi_init_complete``
+TRAIN_START trains from RESTART_STEP at once. After it, TRAIN_START requests a
+retrain (type 1). A TRAIN_START while training runs is ignored.
+
+RESTORE_START, while ``dfi_init_complete`` is low and training is idle, loads
+every lane's RESTORE_RX and RESTORE_TX and RESTORE_GATE into live, shadow and
+previous, runs the DRAM initialization step and the commit step, and raises
+``dfi_init_complete``. At other times it is ignored.
+
+A write to SHADOW_RX or SHADOW_TX sets a lane's shadow. UPDATE_REQ then asks
+for a tracking window that swaps it in. EYE_START asks for an eye-scan window
+(type 2) when ``dfi_init_complete`` is high and is ignored otherwise.
+
+10 Requests that Meet
+=====================
+
+The outcome where two requests meet on one resource in the same clock is given
+in the table below.
+
+=====================================  ========================================
+Requests                               Outcome
+=====================================  ========================================
+Controller command and slice command   Controller command sent, slice command
+                                       held, slice step abandoned, PROTO bit 0
+Slice REF and engine command           REF first, engine command next clock
+Pattern-register MRW and engine        MRW first
+command
+Swap and shadow override of one lane   Live takes the old shadow, shadow takes
+                                       the override
+Tracker shadow step and override of    Override wins, tracker step dropped
+one lane
+Rollback and override of one lane      Live takes previous, shadow takes the
+                                       override
+Counter event and its clearing write   Counter restarts at the clock's event
+                                       count, no event lost
+Interrupt event and W1C of its bit     Bit stays set
+APB read and counter event             Read returns the value before the event
+Grant and response timeout             Grant wins
+Alarm and tracking window in progress  Window finished first, then retrain
+                                       request
+=====================================  ========================================
+
+11 Reset
+========
+
+``pk_rst_n`` resets every register of the slice. While the slice is in reset,
+``pready`` is low, ``dfi_init_complete``, ``dfi_phyupd_req``,
+``dfi_rddata_valid``, ``dram_cmd_valid`` and ``afe_tx_en`` are low, and the
+AFE control outputs hold the reset settings of section 8 (read phase 2,560,
+thresholds 88 and 40, write phase 512, all terminations on). The slice accepts
+no DFI command before ``dfi_init_complete``, so a command in the first clock
+after reset is passed through and flagged (PROTO bit 0). The first APB access
+after reset completes normally.
