@@ -1,0 +1,168 @@
+===========================
+Pathankot-PHY Design Review
+===========================
+
+1 Findings
+==========
+
+The plan of the slice was reviewed against the requirements before design
+work began, and again later by reading the plan alone. Each finding below was
+shown with a concrete failing case. The table gives the case, its severity,
+the fix that the design adopted and the test that covers it. A test named as
+not yet written is listed in the known issues of the README.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 1
+     - A write eye centred at TX PI 5 passes only codes 0 to 25 when one symbol
+       delay is swept, so the centre lands 7 steps off, and drift pins the
+       write phase at code 63.
+     - Serious
+     - The write phase is the TX symbol delay and TX PI with a carry, held in
+       live, shadow and previous and swept over 1.5 UI.
+     - ``write_wrap`` (training); tracking across a wrap not yet written
+   * - 2
+     - Counting only acknowledge to dropped request, the window with an
+       in-window verify blocks traffic for 43 to 52 clocks at 70% occupancy.
+     - Serious
+     - The window is drain, swap and release only. The verify is the first
+       training burst of the next refresh gap.
+     - ``update_cost`` at RL 8 and RL 16, not yet written
+   * - 3
+     - A write's CRC still on the EDC lanes at the swap gives a false CRC
+       failure or pushes the window past its deadline.
+     - Serious
+     - A WR keeps both EDC lanes busy until its CRC word is compared, and the
+       window drains it before the swap.
+     - ``edc_busy``
+   * - 4
+     - With a five-register write path and a command that reached the DRAM
+       after one register, write data had to enter before its command.
+     - Serious
+     - A programmable command delay and a published controller write latency
+       that is never negative.
+     - ``min_wrlat``
+   * - 5
+     - A tracker step posted in mid-gap raises an update request while the
+       tracker still owns the bus.
+     - Serious
+     - Shadow steps are posted when the gap ends and no request is raised
+       while a gap is in use.
+     - ``gap_step``, not yet written
+   * - 6
+     - Tracker probes at centre 118 plus 15 run past code 127.
+     - Serious
+     - Both sides use the smaller of D and the distance to the range end, and
+       below a floor the accumulator holds and the limit flag is set.
+     - ``drift_rail``, not yet written
+   * - 7
+     - A retrain holds the acknowledge for tens of thousands of clocks with no
+       REF, so the array loses data.
+     - Serious
+     - The sequencer issues REF every tREFI while it owns the bus.
+     - ``refresh_during_training``
+   * - 8
+     - A dead lane keeps tripping the slice alarm, so retrains repeat until
+       escalation stops for good.
+     - Serious
+     - Dead lanes and the CRC of a group that holds one feed no alarm, and the
+       retrain count clears once alarms clear.
+     - ``dead_lane_alarm``, not yet written
+   * - 9
+     - The refresh-gap schedule overflows tRFC at RL 16 when each probe waits
+       for the settle time before its command.
+     - Serious
+     - Commands are timed so that the burst follows the settle time, and the
+       write phase has gaps of its own.
+     - ``gap_rl16``, not yet written
+   * - 10
+     - Three kept words cannot serve a word delay of 2 with a non-zero slip.
+     - Minor
+     - The position is a start of 0 to 80 and the read phase saturates at both
+       ends.
+     - ``align_positions``
+   * - 11
+     - A rollback left the rejected value in the shadow, so the same update was
+       requested and rolled back after every interval.
+     - Minor
+     - A rollback copies previous into shadow and clears the lane's
+       accumulators.
+     - ``rollback_once``, not yet written
+   * - 12
+     - A WR issued at the end of tRFC reaches the pins within the settle time
+       of a probe that was restored for reads only.
+     - Minor
+     - Probes are restored early enough for the controller's first read or
+       write.
+     - ``gap_rl16`` with a WR first, not yet written
+   * - 13
+     - The retrain bound did not say which window it waits for, and a tracking
+       backoff could delay it.
+     - Minor
+     - The window in progress is finished, a pending tracking request is
+       withdrawn, and no backoff applies.
+     - ``alarm_mid_update`` and ``alarm_in_denial``, not yet written
+
+2 Second Review
+===============
+
+The cases below came from a second reading of the plan. The table gives the
+outcome for each.
+
+.. list-table:: Second review cases
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - S1
+     - The slice hands the bus back while the DRAM is still in a refresh that
+       the slice issued, so the controller's first RD or WR is lost.
+     - Serious
+     - ``dfi_init_complete`` rises, and a retrain or eye-scan request is
+       dropped, only once tRFC has elapsed since the slice's last REF.
+     - ``refresh_during_training``
+   * - S2
+     - A late acknowledge of a withdrawn tracking request is taken as the grant
+       of the retrain request raised in the next clock.
+     - Serious
+     - After any withdrawal the request stays low until the acknowledge has
+       been low for ACK_LATENCY clocks.
+     - ``late_ack_withdrawn``, not yet written
+   * - S3
+     - A pending retrain request suppresses the refresh-gap check that would
+       roll back a bad swap.
+     - Serious
+     - The first gap after a swap always verifies and rolls back, with a
+       request pending or not. Only the dither probes are skipped.
+     - ``bad_override_alarm``, not yet written
+   * - S4
+     - Forced write gaps after every write-phase change starve read-phase and
+       threshold tracking.
+     - Serious
+     - The four-gap cycle is fixed. A receive gap after a write-phase change
+       measures its centre with WRTR then RDTR.
+     - ``tracking_drift``, not yet written
+   * - S5
+     - Near the end of the DAC range the clipped probes both land inside the
+       eye, so tracking stops long before the limit flag is set.
+     - Serious
+     - Open. The rule for a clipped side is decided with the tracker design.
+     - ``drift_rail``, not yet written
+   * - S6
+     - Errors from before a retrain remain in a long monitor window and
+       trigger further retrains of a healthy link.
+     - Serious
+     - The windowed buckets and alarms of every lane and the slice are cleared
+       when a retrain completes. The exact counters are kept.
+     - ``retrain_window_clear``, not yet written

@@ -1,0 +1,745 @@
+// ============================================================================
+// pk_reg.v : APB register file, configuration and interrupts
+// ============================================================================
+
+module pk_reg #(
+    parameter integer PK_EYESCAN_EN = 1,
+    parameter integer PK_TRACKER_EN = 1
+) (
+    input  wire           clk,
+    input  wire           rst_n,
+
+    // APB3
+    input  wire           psel,
+    input  wire           penable,
+    input  wire           pwrite,
+    input  wire [15:0]    paddr,
+    input  wire [31:0]    pwdata,
+    output wire [31:0]    prdata,
+    output wire           pready,
+    output wire           pslverr,
+    output wire           irq,
+
+    // Configuration
+    output wire [3:0]     cfg_cmd_delay,
+    output wire [4:0]     cfg_rl,
+    output wire [3:0]     cfg_wl,
+    output wire [3:0]     cfg_wcrcl,
+    output wire [3:0]     cfg_settle,
+    output wire [15:0]    cfg_trefi,
+    output wire [15:0]    cfg_trfc,
+    output wire [15:0]    cfg_resp_timeout,
+    output wire [7:0]     cfg_win_deadline,
+    output wire [3:0]     cfg_ack_latency,
+    output wire [15:0]    cfg_backoff,
+    output wire [15:0]    cfg_min_interval,
+    output wire [3:0]     cfg_retrain_limit,
+    output wire [17:0]    cfg_term_en,
+    output wire [8:1]     cfg_step_en,
+    output wire [3:0]     cfg_restart_step,
+    output wire [3:0]     cfg_bursts_pp,
+    output wire [7:0]     cfg_pass_tol,
+    output wire [3:0]     cfg_retries,
+    output wire [7:0]     cfg_min_width,
+    output wire [6:0]     cfg_half_level,
+    output wire [9:0]     cfg_rd_span,
+    output wire [9:0]     cfg_wr_span,
+    output wire           cfg_agg_en,
+    output wire [17:0]    cfg_victim_mask,
+    output wire           cfg_trk_en,
+    output wire [2:0]     cfg_trk_hyst,
+    output wire [7:0]     cfg_trk_margin,
+    output wire [3:0]     cfg_trk_floor,
+    output wire [7:0]     cfg_trk_range,
+    output wire [7:0]     cfg_rb_margin,
+    output wire [3:0]     cfg_bucket_log2,
+    output wire           cfg_alarm_en,
+    output wire [15:0]    cfg_lane_alarm,
+    output wire [15:0]    cfg_slice_alarm,
+    output wire [4:0]     cfg_eye_lane,
+    output wire           cfg_eye_lower,
+    output wire [3:0]     cfg_eye_bursts,
+
+    // Requests
+    output reg            reg_train_start,
+    output reg            reg_restore_start,
+    output reg            reg_update_req,
+    output reg            reg_eye_start,
+    output reg            reg_mon_clear,
+
+    // Overrides and restore values
+    output reg  [4:0]     reg_ov_lane,
+    output reg            reg_ov_we_rx,
+    output reg            reg_ov_we_tx,
+    output reg  [31:0]    reg_ov_data,
+    output wire [233:0]   reg_rs_rxph,
+    output wire [125:0]   reg_rs_thu,
+    output wire [125:0]   reg_rs_thl,
+    output wire [159:0]   reg_rs_txph,
+    output wire [5:0]     reg_rs_gate,
+
+    // Eye RAM window
+    output wire           reg_eye_rd,
+    output wire [10:0]    reg_eye_addr,
+    input  wire [31:0]    eye_rd_data,
+    input  wire           eye_busy,
+    input  wire           eye_done,
+
+    // Status
+    input  wire           seq_init_complete,
+    input  wire           seq_train_active,
+    input  wire [3:0]     seq_step,
+    input  wire [17:0]    seq_lane_pass,
+    input  wire [17:0]    seq_lane_dead,
+    input  wire [71:0]    seq_fail_step,
+    input  wire [31:0]    seq_train_clocks,
+    input  wire [7:0]     seq_proto_evt,
+    input  wire           seq_done_evt,
+    input  wire           seq_dead_evt,
+    input  wire           aln_tag_err,
+    input  wire           cod_wq_err,
+    input  wire [5:0]     upd_gate,
+    input  wire [233:0]   upd_live_rxph,
+    input  wire [125:0]   upd_live_thu,
+    input  wire [125:0]   upd_live_thl,
+    input  wire [159:0]   upd_live_txph,
+    input  wire [233:0]   upd_shadow_rxph,
+    input  wire [125:0]   upd_shadow_thu,
+    input  wire [125:0]   upd_shadow_thl,
+    input  wire [159:0]   upd_shadow_txph,
+    input  wire [233:0]   upd_prev_rxph,
+    input  wire [125:0]   upd_prev_thu,
+    input  wire [125:0]   upd_prev_thl,
+    input  wire [159:0]   upd_prev_txph,
+    input  wire           upd_window_active,
+    input  wire [1:0]     upd_retrain_state,
+    input  wire [7:0]     upd_evt,
+    input  wire [125:0]   thr_off_up,
+    input  wire [125:0]   thr_off_lo,
+    input  wire [125:0]   thr_edge_up_lo,
+    input  wire [125:0]   thr_edge_up_hi,
+    input  wire [125:0]   thr_edge_lo_lo,
+    input  wire [125:0]   thr_edge_lo_hi,
+    input  wire [233:0]   tim_edge_rx_lo,
+    input  wire [233:0]   tim_edge_rx_hi,
+    input  wire [159:0]   tim_edge_tx_lo,
+    input  wire [159:0]   tim_edge_tx_hi,
+    input  wire [575:0]   mon_ill_total,
+    input  wire [31:0]    mon_crc_rd_total0,
+    input  wire [31:0]    mon_crc_rd_total1,
+    input  wire [31:0]    mon_crc_wr_total0,
+    input  wire [31:0]    mon_crc_wr_total1,
+    input  wire [287:0]   mon_win_lane,
+    input  wire [15:0]    mon_win_slice,
+    input  wire [18:0]    mon_alarm,
+    input  wire           mon_alarm_evt,
+    input  wire [17:0]    dft_clamp,
+    input  wire [17:0]    dft_limit,
+    input  wire           dft_clamp_evt,
+    input  wire           dft_limit_evt,
+    input  wire           dft_rollback_evt
+);
+
+`include "pk_defs.vh"
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+  localparam [15:0] A_ID           = 16'h0000;
+  localparam [15:0] A_CTRL         = 16'h0004;
+  localparam [15:0] A_TRAIN_CFG    = 16'h0008;
+  localparam [15:0] A_STATUS       = 16'h000C;
+  localparam [15:0] A_IRQ_STATUS   = 16'h0010;
+  localparam [15:0] A_IRQ_ENABLE   = 16'h0014;
+  localparam [15:0] A_LATENCY      = 16'h0018;
+  localparam [15:0] A_PROTO        = 16'h001C;
+  localparam [15:0] A_TIMING       = 16'h0020;
+  localparam [15:0] A_REFRESH      = 16'h0024;
+  localparam [15:0] A_PHYUPD       = 16'h0028;
+  localparam [15:0] A_PHYUPD_TIME  = 16'h002C;
+  localparam [15:0] A_TERM         = 16'h0030;
+  localparam [15:0] A_RETRAIN      = 16'h0034;
+  localparam [15:0] A_SWEEP        = 16'h0040;
+  localparam [15:0] A_SPAN         = 16'h0044;
+  localparam [15:0] A_PATTERN      = 16'h0048;
+  localparam [15:0] A_VICTIM       = 16'h004C;
+  localparam [15:0] A_TRAIN_CLOCKS = 16'h0050;
+  localparam [15:0] A_RESTORE_GATE = 16'h0054;
+  localparam [15:0] A_TRACK        = 16'h0060;
+  localparam [15:0] A_VERIFY       = 16'h0064;
+  localparam [15:0] A_MON_CFG      = 16'h0080;
+  localparam [15:0] A_LANE_ALARM   = 16'h0084;
+  localparam [15:0] A_SLICE_ALARM  = 16'h0088;
+  localparam [15:0] A_ALARMS       = 16'h008C;
+  localparam [15:0] A_SLICE_WINDOW = 16'h0090;
+  localparam [15:0] A_CRC_RD0      = 16'h0094;
+  localparam [15:0] A_CRC_RD1      = 16'h0098;
+  localparam [15:0] A_CRC_WR0      = 16'h009C;
+  localparam [15:0] A_CRC_WR1      = 16'h00A0;
+  localparam [15:0] A_EYE_CFG      = 16'h00C0;
+  localparam [15:0] A_LANE_PASS    = 16'h00E0;
+  localparam [15:0] A_LANE_DEAD    = 16'h00E4;
+  localparam [15:0] A_LANE_CLAMP   = 16'h00E8;
+  localparam [15:0] A_LANE_LIMIT   = 16'h00EC;
+
+  // Per-lane block, 0x100 + 0x40 * lane
+  localparam [5:0] L_LIVE_RX    = 6'h00;
+  localparam [5:0] L_LIVE_TX    = 6'h04;
+  localparam [5:0] L_SHADOW_RX  = 6'h08;
+  localparam [5:0] L_SHADOW_TX  = 6'h0C;
+  localparam [5:0] L_PREV_RX    = 6'h10;
+  localparam [5:0] L_PREV_TX    = 6'h14;
+  localparam [5:0] L_RESTORE_RX = 6'h18;
+  localparam [5:0] L_RESTORE_TX = 6'h1C;
+  localparam [5:0] L_EDGE_RX    = 6'h20;
+  localparam [5:0] L_EDGE_THR   = 6'h24;
+  localparam [5:0] L_EDGE_TX    = 6'h28;
+  localparam [5:0] L_OFFSET     = 6'h2C;
+  localparam [5:0] L_LANE_STAT  = 6'h30;
+  localparam [5:0] L_ILLEGAL    = 6'h34;
+  localparam [5:0] L_WINDOW     = 6'h38;
+
+  localparam [4:0] LANE_BLOCK_FIRST = 5'd4;   // paddr[10:6] of lane 0
+  localparam [4:0] LANE_BLOCK_LAST  = 5'd21;  // paddr[10:6] of lane 17
+
+  localparam [31:0] ID_VALUE = 32'h504B_0100;
+
+  // Reset values
+  localparam [31:0] RST_TRAIN_CFG   = 32'h0002_11FE;
+  localparam [31:0] RST_TIMING      = 32'h0404_2084;
+  localparam [31:0] RST_REFRESH     = 32'h00A0_0400;
+  localparam [31:0] RST_PHYUPD      = 32'h0440_0100;
+  localparam [31:0] RST_PHYUPD_TIME = 32'h0400_0400;
+  localparam [31:0] RST_TERM        = 32'h0003_FFFF;
+  localparam [31:0] RST_RETRAIN     = 32'h0000_0003;
+  localparam [31:0] RST_SWEEP       = 32'h0180_8002;
+  localparam [31:0] RST_SPAN        = 32'h0080_0080;
+  localparam [31:0] RST_TRACK       = 32'h0020_2045;
+  localparam [31:0] RST_VERIFY      = 32'h0000_0002;
+  localparam [31:0] RST_MON_CFG     = 32'h0000_010A;
+  localparam [31:0] RST_LANE_ALARM  = 32'h0000_0040;
+  localparam [31:0] RST_SLICE_ALARM = 32'h0000_0100;
+
+  // Writable bits of each RW register
+  localparam [31:0] M_TRAIN_CFG   = 32'h000F_F1FE;
+  localparam [31:0] M_TIMING      = 32'h0F0F_F1FF;
+  localparam [31:0] M_REFRESH     = 32'hFFFF_FFFF;
+  localparam [31:0] M_PHYUPD      = 32'h0FFF_FFFF;
+  localparam [31:0] M_PHYUPD_TIME = 32'hFFFF_FFFF;
+  localparam [31:0] M_TERM        = 32'h0003_FFFF;
+  localparam [31:0] M_RETRAIN     = 32'h0000_000F;
+  localparam [31:0] M_SWEEP       = 32'h07FF_FFFF;
+  localparam [31:0] M_SPAN        = 32'h03FF_03FF;
+  localparam [31:0] M_PATTERN     = 32'h0000_0001;
+  localparam [31:0] M_VICTIM      = 32'h0003_FFFF;
+  localparam [31:0] M_GATE        = 32'h0000_003F;
+  localparam [31:0] M_TRACK       = 32'h00FF_FFFF;
+  localparam [31:0] M_VERIFY      = 32'h0000_00FF;
+  localparam [31:0] M_MON_CFG     = 32'h0000_010F;
+  localparam [31:0] M_ALARM_LEVEL = 32'h0000_FFFF;
+  localparam [31:0] M_EYE_CFG     = 32'h0000_F11F;
+  localparam [31:0] M_IRQ         = 32'h0000_07FF;
+  localparam [31:0] M_PROTO       = 32'h0000_001F;
+  localparam [31:0] M_RESTORE_RX  = 32'h7F7F_1FFF;
+  localparam [31:0] M_RESTORE_TX  = 32'h0000_03FF;
+
+  // Interrupt causes
+  localparam integer IRQ_TRAIN_DONE   = 0;
+  localparam integer IRQ_DEAD_LANE    = 1;
+  localparam integer IRQ_PROTO        = 2;
+  localparam integer IRQ_UPD_TIMEOUT  = 3;
+  localparam integer IRQ_UPD_DEADLINE = 4;
+  localparam integer IRQ_CLAMP        = 5;
+  localparam integer IRQ_LIMIT        = 6;
+  localparam integer IRQ_ALARM        = 7;
+  localparam integer IRQ_ESCALATION   = 8;
+  localparam integer IRQ_EYE_DONE     = 9;
+  localparam integer IRQ_ROLLBACK     = 10;
+  localparam integer IRQ_W            = 11;
+
+  // Update controller events
+  localparam integer UEVT_TIMEOUT    = 0;
+  localparam integer UEVT_DEADLINE   = 1;
+  localparam integer UEVT_ACK_NO_REQ = 2;
+  localparam integer UEVT_ESCALATION = 3;
+
+  localparam integer PROTO_W = 5;
+
+  localparam integer RXL = PK_RX_LANES;
+  localparam integer DQL = PK_DQ_LANES;
+
+  localparam [31:0] DQL_LANES = PK_DQ_LANES;
+  localparam [31:0] WR_PATH   = PK_LAT_WR_AFE + 1;
+  localparam [31:0] RDOUT_LAT = PK_LAT_RDOUT;
+
+  // ==========================================================================
+  // APB phases
+  // ==========================================================================
+  reg         ready_q;
+  wire        setup_ph  = psel & ~penable;
+  wire        access_ph = psel & penable & ready_q;
+  wire        wr_en     = access_ph & pwrite;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready = ready_q;
+
+  // Address decode
+  wire [4:0] lane_block = paddr[10:6];
+  wire       in_lanes   = (paddr[15:11] == 5'd0) &&
+                          (lane_block >= LANE_BLOCK_FIRST) &&
+                          (lane_block <= LANE_BLOCK_LAST);
+  wire [4:0] lane_idx   = lane_block - LANE_BLOCK_FIRST;
+  wire [5:0] lane_off   = paddr[5:0];
+  wire       in_eye     = (paddr[15:13] == 3'b100) && (paddr[1:0] == 2'b00);
+  wire       is_tx_lane = (lane_idx < DQL_LANES[4:0]);
+
+  // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+  reg [31:0] train_cfg_q;
+  reg [31:0] timing_q;
+  reg [31:0] refresh_q;
+  reg [31:0] phyupd_q;
+  reg [31:0] phyupd_time_q;
+  reg [31:0] term_q;
+  reg [31:0] retrain_q;
+  reg [31:0] sweep_q;
+  reg [31:0] span_q;
+  reg [31:0] pattern_q;
+  reg [31:0] victim_q;
+  reg [31:0] restore_gate_q;
+  reg [31:0] track_q;
+  reg [31:0] verify_q;
+  reg [31:0] mon_cfg_q;
+  reg [31:0] lane_alarm_q;
+  reg [31:0] slice_alarm_q;
+  reg [31:0] eye_cfg_q;
+  reg [31:0] irq_enable_q;
+
+  wire glb_wr = wr_en & ~in_lanes & ~in_eye;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_cfg_q    <= RST_TRAIN_CFG;
+      timing_q       <= RST_TIMING;
+      refresh_q      <= RST_REFRESH;
+      phyupd_q       <= RST_PHYUPD;
+      phyupd_time_q  <= RST_PHYUPD_TIME;
+      term_q         <= RST_TERM;
+      retrain_q      <= RST_RETRAIN;
+      sweep_q        <= RST_SWEEP;
+      span_q         <= RST_SPAN;
+      pattern_q      <= 32'd0;
+      victim_q       <= 32'd0;
+      restore_gate_q <= 32'd0;
+      track_q        <= RST_TRACK;
+      verify_q       <= RST_VERIFY;
+      mon_cfg_q      <= RST_MON_CFG;
+      lane_alarm_q   <= RST_LANE_ALARM;
+      slice_alarm_q  <= RST_SLICE_ALARM;
+      eye_cfg_q      <= 32'd0;
+      irq_enable_q   <= 32'd0;
+    end else if (glb_wr) begin
+      case (paddr)
+        A_TRAIN_CFG:    train_cfg_q    <= pwdata & M_TRAIN_CFG;
+        A_TIMING:       timing_q       <= pwdata & M_TIMING;
+        A_REFRESH:      refresh_q      <= pwdata & M_REFRESH;
+        A_PHYUPD:       phyupd_q       <= pwdata & M_PHYUPD;
+        A_PHYUPD_TIME:  phyupd_time_q  <= pwdata & M_PHYUPD_TIME;
+        A_TERM:         term_q         <= pwdata & M_TERM;
+        A_RETRAIN:      retrain_q      <= pwdata & M_RETRAIN;
+        A_SWEEP:        sweep_q        <= pwdata & M_SWEEP;
+        A_SPAN:         span_q         <= pwdata & M_SPAN;
+        A_PATTERN:      pattern_q      <= pwdata & M_PATTERN;
+        A_VICTIM:       victim_q       <= pwdata & M_VICTIM;
+        A_RESTORE_GATE: restore_gate_q <= pwdata & M_GATE;
+        A_TRACK:        track_q        <= pwdata & M_TRACK;
+        A_VERIFY:       verify_q       <= pwdata & M_VERIFY;
+        A_MON_CFG:      mon_cfg_q      <= pwdata & M_MON_CFG;
+        A_LANE_ALARM:   lane_alarm_q   <= pwdata & M_ALARM_LEVEL;
+        A_SLICE_ALARM:  slice_alarm_q  <= pwdata & M_ALARM_LEVEL;
+        A_EYE_CFG:      eye_cfg_q      <= pwdata & M_EYE_CFG;
+        A_IRQ_ENABLE:   irq_enable_q   <= pwdata & M_IRQ;
+        default:        ;
+      endcase
+    end
+  end
+
+  // Field outputs
+  assign cfg_step_en       = train_cfg_q[8:1];
+  assign cfg_restart_step  = train_cfg_q[15:12];
+  assign cfg_retries       = train_cfg_q[19:16];
+  assign cfg_cmd_delay     = timing_q[3:0];
+  assign cfg_rl            = timing_q[8:4];
+  assign cfg_wl            = timing_q[15:12];
+  assign cfg_wcrcl         = timing_q[19:16];
+  assign cfg_settle        = timing_q[27:24];
+  assign cfg_trefi         = refresh_q[15:0];
+  assign cfg_trfc          = refresh_q[31:16];
+  assign cfg_resp_timeout  = phyupd_q[15:0];
+  assign cfg_win_deadline  = phyupd_q[23:16];
+  assign cfg_ack_latency   = phyupd_q[27:24];
+  assign cfg_backoff       = phyupd_time_q[15:0];
+  assign cfg_min_interval  = phyupd_time_q[31:16];
+  assign cfg_term_en       = term_q[17:0];
+  assign cfg_retrain_limit = retrain_q[3:0];
+  assign cfg_bursts_pp     = sweep_q[3:0];
+  assign cfg_pass_tol      = sweep_q[11:4];
+  assign cfg_min_width     = sweep_q[19:12];
+  assign cfg_half_level    = sweep_q[26:20];
+  assign cfg_rd_span       = span_q[9:0];
+  assign cfg_wr_span       = span_q[25:16];
+  assign cfg_agg_en        = pattern_q[0];
+  assign cfg_victim_mask   = victim_q[17:0];
+  assign reg_rs_gate       = restore_gate_q[5:0];
+  assign cfg_trk_en        = track_q[0] & (PK_TRACKER_EN != 0);
+  assign cfg_trk_hyst      = track_q[3:1];
+  assign cfg_trk_margin    = track_q[11:4];
+  assign cfg_trk_floor     = track_q[15:12];
+  assign cfg_trk_range     = track_q[23:16];
+  assign cfg_rb_margin     = verify_q[7:0];
+  assign cfg_bucket_log2   = mon_cfg_q[3:0];
+  assign cfg_alarm_en      = mon_cfg_q[8];
+  assign cfg_lane_alarm    = lane_alarm_q[15:0];
+  assign cfg_slice_alarm   = slice_alarm_q[15:0];
+  assign cfg_eye_lane      = eye_cfg_q[4:0];
+  assign cfg_eye_lower     = eye_cfg_q[8];
+  assign cfg_eye_bursts    = eye_cfg_q[15:12];
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  wire ctrl_wr = glb_wr & (paddr == A_CTRL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_train_start   <= 1'b0;
+      reg_restore_start <= 1'b0;
+      reg_update_req    <= 1'b0;
+      reg_eye_start     <= 1'b0;
+      reg_mon_clear     <= 1'b0;
+    end else begin
+      reg_train_start   <= ctrl_wr & pwdata[0];
+      reg_restore_start <= ctrl_wr & pwdata[1];
+      reg_update_req    <= ctrl_wr & pwdata[2];
+      reg_eye_start     <= ctrl_wr & pwdata[3] & (PK_EYESCAN_EN != 0);
+      reg_mon_clear     <= ctrl_wr & pwdata[4];
+    end
+  end
+
+  // ==========================================================================
+  // Overrides and restore values
+  // ==========================================================================
+  wire ln_wr = wr_en & in_lanes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_ov_lane  <= 5'd0;
+      reg_ov_we_rx <= 1'b0;
+      reg_ov_we_tx <= 1'b0;
+      reg_ov_data  <= 32'd0;
+    end else begin
+      reg_ov_we_rx <= ln_wr & (lane_off == L_SHADOW_RX);
+      reg_ov_we_tx <= ln_wr & (lane_off == L_SHADOW_TX) & is_tx_lane;
+      if (ln_wr) begin
+        reg_ov_lane <= lane_idx;
+        reg_ov_data <= pwdata;
+      end
+    end
+  end
+
+  reg [31:0] restore_rx_q[0:RXL-1];
+  reg [31:0] restore_tx_q[0:DQL-1];
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < RXL; gl = gl + 1) begin : g_rs_rx
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          restore_rx_q[gl] <= {1'b0, PK_THL_RESET, 1'b0, PK_THU_RESET, 3'd0, PK_RXPH_RESET};
+        end else if (ln_wr && lane_off == L_RESTORE_RX && lane_idx == gl) begin
+          restore_rx_q[gl] <= pwdata & M_RESTORE_RX;
+        end
+      end
+
+      assign reg_rs_rxph[gl*13+:13] = restore_rx_q[gl][12:0];
+      assign reg_rs_thu[gl*7+:7]    = restore_rx_q[gl][22:16];
+      assign reg_rs_thl[gl*7+:7]    = restore_rx_q[gl][30:24];
+    end
+
+    for (gl = 0; gl < DQL; gl = gl + 1) begin : g_rs_tx
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          restore_tx_q[gl] <= {22'd0, PK_TXPH_RESET};
+        end else if (ln_wr && lane_off == L_RESTORE_TX && lane_idx == gl) begin
+          restore_tx_q[gl] <= pwdata & M_RESTORE_TX;
+        end
+      end
+
+      assign reg_rs_txph[gl*10+:10] = restore_tx_q[gl][9:0];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Interrupts and rule violations
+  // ==========================================================================
+  wire [PROTO_W-1:0] proto_evt = {
+    upd_evt[UEVT_ACK_NO_REQ],
+    aln_tag_err,
+    seq_proto_evt[2] | cod_wq_err,
+    seq_proto_evt[1],
+    seq_proto_evt[0]
+  };
+
+  // Bits 3 and up of the sequencer's event bus are reserved
+  wire unused_proto = |seq_proto_evt[7:3];
+
+  wire [IRQ_W-1:0] irq_evt;
+  assign irq_evt[IRQ_TRAIN_DONE]   = seq_done_evt;
+  assign irq_evt[IRQ_DEAD_LANE]    = seq_dead_evt;
+  assign irq_evt[IRQ_PROTO]        = |proto_evt;
+  assign irq_evt[IRQ_UPD_TIMEOUT]  = upd_evt[UEVT_TIMEOUT];
+  assign irq_evt[IRQ_UPD_DEADLINE] = upd_evt[UEVT_DEADLINE];
+  assign irq_evt[IRQ_CLAMP]        = dft_clamp_evt;
+  assign irq_evt[IRQ_LIMIT]        = dft_limit_evt;
+  assign irq_evt[IRQ_ALARM]        = mon_alarm_evt;
+  assign irq_evt[IRQ_ESCALATION]   = upd_evt[UEVT_ESCALATION];
+  assign irq_evt[IRQ_EYE_DONE]     = eye_done;
+  assign irq_evt[IRQ_ROLLBACK]     = dft_rollback_evt;
+
+  reg [IRQ_W-1:0]   irq_status_q;
+  reg [PROTO_W-1:0] proto_q;
+  reg               irq_q;
+
+  wire [IRQ_W-1:0]   irq_clr   = (glb_wr && paddr == A_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
+  wire [PROTO_W-1:0] proto_clr = (glb_wr && paddr == A_PROTO) ? pwdata[PROTO_W-1:0] & M_PROTO[PROTO_W-1:0] : {PROTO_W{1'b0}};
+
+  // An event in the clock of its clearing write leaves the bit set
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= {IRQ_W{1'b0}};
+      proto_q      <= {PROTO_W{1'b0}};
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clr) | irq_evt;
+      proto_q      <= (proto_q & ~proto_clr) | proto_evt;
+      irq_q        <= |(irq_status_q & irq_enable_q[IRQ_W-1:0]);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // ==========================================================================
+  // Published latencies
+  // ==========================================================================
+  wire [5:0] wrlat_sum = {2'd0, cfg_cmd_delay} + {2'd0, cfg_wl};
+  wire [3:0] wrlat_dif = wrlat_sum[3:0] - WR_PATH[3:0];
+  wire [3:0] wrlat     = (wrlat_sum >= WR_PATH[5:0]) ? wrlat_dif : 4'd0;
+  wire [6:0] rdlat     = {3'd0, cfg_cmd_delay} + {1'b0, upd_gate} + RDOUT_LAT[6:0];
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  // Read data is prepared in the setup phase and registered, so the large
+  // lane multiplexer never sits between paddr and prdata.
+  reg  [31:0] glb_rdata;
+  reg         glb_hit;
+  reg  [31:0] ln_rdata;
+  reg         ln_hit;
+
+  always @(*) begin
+    glb_hit = 1'b1;
+    case (paddr)
+      A_ID:           glb_rdata = ID_VALUE;
+      A_CTRL:         glb_rdata = 32'd0;
+      A_TRAIN_CFG:    glb_rdata = train_cfg_q;
+      A_STATUS:       glb_rdata = {20'd0, eye_busy, upd_retrain_state, upd_window_active,
+                                   seq_step, 2'd0, seq_train_active, seq_init_complete};
+      A_IRQ_STATUS:   glb_rdata = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
+      A_IRQ_ENABLE:   glb_rdata = irq_enable_q;
+      A_LATENCY:      glb_rdata = {9'd0, rdlat, 2'd0, upd_gate, 4'd0, wrlat};
+      A_PROTO:        glb_rdata = {{(32 - PROTO_W) {1'b0}}, proto_q};
+      A_TIMING:       glb_rdata = timing_q;
+      A_REFRESH:      glb_rdata = refresh_q;
+      A_PHYUPD:       glb_rdata = phyupd_q;
+      A_PHYUPD_TIME:  glb_rdata = phyupd_time_q;
+      A_TERM:         glb_rdata = term_q;
+      A_RETRAIN:      glb_rdata = retrain_q;
+      A_SWEEP:        glb_rdata = sweep_q;
+      A_SPAN:         glb_rdata = span_q;
+      A_PATTERN:      glb_rdata = pattern_q;
+      A_VICTIM:       glb_rdata = victim_q;
+      A_TRAIN_CLOCKS: glb_rdata = seq_train_clocks;
+      A_RESTORE_GATE: glb_rdata = restore_gate_q;
+      A_TRACK:        glb_rdata = track_q;
+      A_VERIFY:       glb_rdata = verify_q;
+      A_MON_CFG:      glb_rdata = mon_cfg_q;
+      A_LANE_ALARM:   glb_rdata = lane_alarm_q;
+      A_SLICE_ALARM:  glb_rdata = slice_alarm_q;
+      A_ALARMS:       glb_rdata = {13'd0, mon_alarm};
+      A_SLICE_WINDOW: glb_rdata = {16'd0, mon_win_slice};
+      A_CRC_RD0:      glb_rdata = mon_crc_rd_total0;
+      A_CRC_RD1:      glb_rdata = mon_crc_rd_total1;
+      A_CRC_WR0:      glb_rdata = mon_crc_wr_total0;
+      A_CRC_WR1:      glb_rdata = mon_crc_wr_total1;
+      A_EYE_CFG:      glb_rdata = eye_cfg_q;
+      A_LANE_PASS:    glb_rdata = {14'd0, seq_lane_pass};
+      A_LANE_DEAD:    glb_rdata = {14'd0, seq_lane_dead};
+      A_LANE_CLAMP:   glb_rdata = {14'd0, dft_clamp};
+      A_LANE_LIMIT:   glb_rdata = {14'd0, dft_limit};
+      default: begin
+        glb_rdata = 32'd0;
+        glb_hit   = 1'b0;
+      end
+    endcase
+  end
+
+  // Lane fields, selected by lane first and offset second
+  reg [12:0] sel_live_rxph, sel_shadow_rxph, sel_prev_rxph, sel_edge_rx_lo, sel_edge_rx_hi;
+  reg [6:0]  sel_live_thu, sel_shadow_thu, sel_prev_thu, sel_off_up;
+  reg [6:0]  sel_live_thl, sel_shadow_thl, sel_prev_thl, sel_off_lo;
+  reg [6:0]  sel_edge_up_lo, sel_edge_up_hi, sel_edge_lo_lo, sel_edge_lo_hi;
+  reg [9:0]  sel_live_txph, sel_shadow_txph, sel_prev_txph, sel_edge_tx_lo, sel_edge_tx_hi;
+  reg [31:0] sel_restore_rx, sel_restore_tx, sel_illegal;
+  reg [15:0] sel_window;
+  reg [3:0]  sel_fail_step;
+  reg        sel_pass, sel_dead, sel_clamp, sel_limit, sel_alarm;
+  integer    li;
+
+  always @(*) begin
+    sel_live_rxph   = 13'd0;
+    sel_shadow_rxph = 13'd0;
+    sel_prev_rxph   = 13'd0;
+    sel_edge_rx_lo  = 13'd0;
+    sel_edge_rx_hi  = 13'd0;
+    sel_live_thu    = 7'd0;
+    sel_shadow_thu  = 7'd0;
+    sel_prev_thu    = 7'd0;
+    sel_off_up      = 7'd0;
+    sel_live_thl    = 7'd0;
+    sel_shadow_thl  = 7'd0;
+    sel_prev_thl    = 7'd0;
+    sel_off_lo      = 7'd0;
+    sel_edge_up_lo  = 7'd0;
+    sel_edge_up_hi  = 7'd0;
+    sel_edge_lo_lo  = 7'd0;
+    sel_edge_lo_hi  = 7'd0;
+    sel_live_txph   = 10'd0;
+    sel_shadow_txph = 10'd0;
+    sel_prev_txph   = 10'd0;
+    sel_edge_tx_lo  = 10'd0;
+    sel_edge_tx_hi  = 10'd0;
+    sel_restore_rx  = 32'd0;
+    sel_restore_tx  = 32'd0;
+    sel_illegal     = 32'd0;
+    sel_window      = 16'd0;
+    sel_fail_step   = 4'd0;
+    sel_pass        = 1'b0;
+    sel_dead        = 1'b0;
+    sel_clamp       = 1'b0;
+    sel_limit       = 1'b0;
+    sel_alarm       = 1'b0;
+    for (li = 0; li < RXL; li = li + 1) begin
+      if ({27'd0, lane_idx} == li) begin
+        sel_live_rxph   = upd_live_rxph[li*13+:13];
+        sel_shadow_rxph = upd_shadow_rxph[li*13+:13];
+        sel_prev_rxph   = upd_prev_rxph[li*13+:13];
+        sel_edge_rx_lo  = tim_edge_rx_lo[li*13+:13];
+        sel_edge_rx_hi  = tim_edge_rx_hi[li*13+:13];
+        sel_live_thu    = upd_live_thu[li*7+:7];
+        sel_shadow_thu  = upd_shadow_thu[li*7+:7];
+        sel_prev_thu    = upd_prev_thu[li*7+:7];
+        sel_off_up      = thr_off_up[li*7+:7];
+        sel_live_thl    = upd_live_thl[li*7+:7];
+        sel_shadow_thl  = upd_shadow_thl[li*7+:7];
+        sel_prev_thl    = upd_prev_thl[li*7+:7];
+        sel_off_lo      = thr_off_lo[li*7+:7];
+        sel_edge_up_lo  = thr_edge_up_lo[li*7+:7];
+        sel_edge_up_hi  = thr_edge_up_hi[li*7+:7];
+        sel_edge_lo_lo  = thr_edge_lo_lo[li*7+:7];
+        sel_edge_lo_hi  = thr_edge_lo_hi[li*7+:7];
+        sel_restore_rx  = restore_rx_q[li];
+        sel_illegal     = mon_ill_total[li*32+:32];
+        sel_window      = mon_win_lane[li*16+:16];
+        sel_fail_step   = seq_fail_step[li*4+:4];
+        sel_pass        = seq_lane_pass[li];
+        sel_dead        = seq_lane_dead[li];
+        sel_clamp       = dft_clamp[li];
+        sel_limit       = dft_limit[li];
+        sel_alarm       = mon_alarm[li];
+      end
+    end
+    for (li = 0; li < DQL; li = li + 1) begin
+      if ({27'd0, lane_idx} == li) begin
+        sel_live_txph   = upd_live_txph[li*10+:10];
+        sel_shadow_txph = upd_shadow_txph[li*10+:10];
+        sel_prev_txph   = upd_prev_txph[li*10+:10];
+        sel_edge_tx_lo  = tim_edge_tx_lo[li*10+:10];
+        sel_edge_tx_hi  = tim_edge_tx_hi[li*10+:10];
+        sel_restore_tx  = restore_tx_q[li];
+      end
+    end
+  end
+
+  always @(*) begin
+    ln_hit = 1'b1;
+    case (lane_off)
+      L_LIVE_RX:    ln_rdata = {1'b0, sel_live_thl, 1'b0, sel_live_thu, 3'd0, sel_live_rxph};
+      L_LIVE_TX:    ln_rdata = {22'd0, sel_live_txph};
+      L_SHADOW_RX:  ln_rdata = {1'b0, sel_shadow_thl, 1'b0, sel_shadow_thu, 3'd0, sel_shadow_rxph};
+      L_SHADOW_TX:  ln_rdata = {22'd0, sel_shadow_txph};
+      L_PREV_RX:    ln_rdata = {1'b0, sel_prev_thl, 1'b0, sel_prev_thu, 3'd0, sel_prev_rxph};
+      L_PREV_TX:    ln_rdata = {22'd0, sel_prev_txph};
+      L_RESTORE_RX: ln_rdata = sel_restore_rx;
+      L_RESTORE_TX: ln_rdata = sel_restore_tx;
+      L_EDGE_RX:    ln_rdata = {3'd0, sel_edge_rx_hi, 3'd0, sel_edge_rx_lo};
+      L_EDGE_THR:   ln_rdata = {1'b0, sel_edge_lo_hi, 1'b0, sel_edge_lo_lo,
+                                1'b0, sel_edge_up_hi, 1'b0, sel_edge_up_lo};
+      L_EDGE_TX:    ln_rdata = {6'd0, sel_edge_tx_hi, 6'd0, sel_edge_tx_lo};
+      L_OFFSET:     ln_rdata = {17'd0, sel_off_lo, 1'b0, sel_off_up};
+      L_LANE_STAT:  ln_rdata = {21'd0, sel_alarm, sel_limit, sel_clamp, sel_fail_step,
+                                2'd0, sel_dead, sel_pass};
+      L_ILLEGAL:    ln_rdata = sel_illegal;
+      L_WINDOW:     ln_rdata = {16'd0, sel_window};
+      default: begin
+        ln_rdata = 32'd0;
+        ln_hit   = 1'b0;
+      end
+    endcase
+  end
+
+  // Setup-phase capture
+  reg [31:0] rdata_q;
+  reg        err_q;
+  reg        eye_sel_q;
+
+  wire eye_en   = (PK_EYESCAN_EN != 0);
+  wire eye_ok   = in_eye & eye_en & ~eye_busy;
+  wire addr_hit = in_lanes ? ln_hit : (in_eye ? eye_ok : glb_hit);
+
+  assign reg_eye_rd   = setup_ph & ~pwrite & eye_ok;
+  assign reg_eye_addr = paddr[12:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q   <= 32'd0;
+      err_q     <= 1'b0;
+      eye_sel_q <= 1'b0;
+    end else if (setup_ph) begin
+      rdata_q   <= in_lanes ? ln_rdata : (in_eye ? 32'd0 : glb_rdata);
+      err_q     <= ~addr_hit;
+      eye_sel_q <= in_eye & eye_ok & ~pwrite;
+    end
+  end
+
+  assign prdata  = (access_ph && !pwrite) ? (eye_sel_q ? eye_rd_data : rdata_q) : 32'd0;
+  assign pslverr = access_ph & err_q;
+
+endmodule
