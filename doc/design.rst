@@ -138,3 +138,26 @@ eye-scan request, and ``seq_retrain_done`` pulses when that job has finished
 and tRFC has elapsed since the slice's last REF. ``mon_retrain_req`` is high
 while any alarm that may cause a retrain is raised, and ``mon_all_clear`` is
 high once no alarm has been raised for one full window.
+
+The update controller reports one-clock events on ``upd_evt`` and its retrain
+state on ``upd_retrain_state``, as the two tables below list.
+
+===  =====================================================
+Bit  Event on ``upd_evt``
+===  =====================================================
+0    Response timeout, request withdrawn
+1    Window deadline reached with a lane busy
+2    Acknowledge sampled while the request was low
+3    Escalation stopped at RETRAIN_LIMIT
+4    Swap
+7:5  Reserved, zero
+===  =====================================================
+
+=====  ==============================================
+Value  ``upd_retrain_state``
+=====  ==============================================
+0      No retrain pending
+1      Retrain requested, no grant yet
+2      Retrain granted and running
+3      Escalation stopped
+=====  ==============================================
