@@ -161,3 +161,53 @@ Value  ``upd_retrain_state``
 2      Retrain granted and running
 3      Escalation stopped
 =====  ==============================================
+
+3 Units
+=======
+
+3.1 Alignment
+--------------
+
+The alignment unit registers ``afe_rx_sym`` (also driven as ``aln_raw_sym``)
+and keeps the last three words of every RX lane. A coarse stage selects 48
+symbols at a multiple of eight and a fine stage shifts by 0 to 7, so
+``aln_rx_sym`` in clock *f* holds samples 40(*f* - 6) + position + *j*. The
+position of a burst is the value of ``upd_rx_pos`` in the clock in which the
+burst's newest word is on ``afe_rx_sym`` (clock *f* - 3). It is carried
+through both stages with the data, so a change never splits a burst.
+
+The gate line is a shift register of 93 tags. A RD or RDTR on the DRAM port
+in clock *c* is placed so that it leaves in clock *c* + GATE, and a WR so that
+its WCRC frame leaves in clock *c* + WL + WCRCL - RL + GATE. The depths are
+taken from the settings in the clock before the port clock. A depth below one
+clock is served at one clock. Every frame kind keeps the remaining time of its
+youngest frame, and a new frame goes no earlier than the clock after it. If
+GATE, WL, WCRCL or RL change with frames in flight, frames already in the line
+keep their clock and a new frame that would meet or pass the youngest frame
+of its kind is framed in the clock after it. No frame is lost, doubled or
+reordered.
+
+A WCRC frame and a read frame that fall in one clock are framed once, with
+the read's tag (DATA or TRAIN) and ``aln_tag_err`` high in the same clock as
+``aln_rx_valid``. The codec then pops the head of its write-CRC queue and
+counts it as a failed write CRC compare. No separate WCRC frame follows.
+
+The TX path registers ``cod_tx_*`` or ``pat_tx_*`` with ``upd_tx_dly`` in
+clock *z* and drives ``afe_tx_sym`` in clock *z* + 2. Burst symbol *j* goes to
+index *j* + *d*, and symbols past 39 go out in clock *z* + 3, where the next
+burst starts. Symbols that carry no burst are the middle level.
+``afe_tx_en`` is high in every clock whose word carries a burst symbol.
+
+The busy bits rise in the clock after the issue clock and fall as the table
+below gives. No bit clears early and none is late.
+
+==============  ==========  ============================================
+Command         Lanes       Last busy clock (port clock *c*)
+==============  ==========  ============================================
+RD, RDTR        0 to 17     Frame clock (*c* + GATE)
+WR, WRTR        0 to 15     One clock after the last ``afe_tx_sym`` word
+                            of the burst (*c* + WL, or *c* + WL + 1 when
+                            any lane has a delay)
+WR              16, 17      WCRC frame clock
+==============  ==========  ============================================
+

@@ -1,0 +1,249 @@
+// ============================================================================
+// pk_aln_chk.sv : alignment unit assertions
+// ============================================================================
+
+module pk_aln_chk (
+    input logic          clk,
+    input logic          rst_n,
+
+    // Ports
+    input logic          cod_tx_valid,
+    input logic          pat_tx_valid,
+    input logic          seq_iss_valid,
+    input logic [2:0]    seq_iss_op,
+    input logic          dram_cmd_valid,
+    input logic [2:0]    dram_cmd_op,
+    input logic [125:0]  upd_rx_pos,
+    input logic [63:0]   upd_tx_dly,
+    input logic [5:0]    upd_gate,
+    input logic          aln_rx_valid,
+    input logic [1:0]    aln_rx_tag,
+    input logic          aln_tag_err,
+    input logic [17:0]   aln_busy,
+    input logic          afe_tx_en,
+
+    // TX delay stage
+    input logic          mux_valid_s1,
+    input logic [63:0]   mux_dly_s1,
+    input logic [15:0]   spill_on_s2,
+    input logic [63:0]   spill_dly_s2,
+    input logic          tx_active,
+
+    // Gate line and busy counters
+    input logic [185:0]  tag_q,
+    input logic [92:0]   err_q,
+    input logic          rd_pending,
+    input logic          wcrc_pending,
+    input logic [3:0]    rd_left_q,
+    input logic [3:0]    wr_left_q,
+    input logic [4:0]    tx_left_q
+);
+
+`include "pk_defs.vh"
+
+  localparam integer RXL   = PK_RX_LANES;
+  localparam integer DQL   = PK_DQ_LANES;
+  localparam integer PW    = PK_POS_W;
+  localparam integer DW    = PK_DLY_W;
+  localparam integer SLOTS = 2 * ((1 << 4) - 1) + (1 << PK_GATE_W) - 1;
+  localparam integer CNT_W = 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The gate-in-flight test breaks the gate rule on purpose.
+  bit gate_rule_off;
+
+  initial gate_rule_off = $test$plusargs("aln_gate_in_flight");
+
+  // ==========================================================================
+  // Decoded commands and frames
+  // ==========================================================================
+  logic iss_rd;
+  logic iss_wr;
+  logic iss_tx;
+  logic port_rd;
+  logic port_wr;
+  logic frame_rd;
+  logic frame_wcrc;
+
+  assign iss_rd     = seq_iss_valid && (seq_iss_op == PK_OP_RD || seq_iss_op == PK_OP_RDTR);
+  assign iss_wr     = seq_iss_valid && (seq_iss_op == PK_OP_WR);
+  assign iss_tx     = seq_iss_valid && (seq_iss_op == PK_OP_WR || seq_iss_op == PK_OP_WRTR);
+  assign port_rd    = dram_cmd_valid && (dram_cmd_op == PK_OP_RD || dram_cmd_op == PK_OP_RDTR);
+  assign port_wr    = dram_cmd_valid && (dram_cmd_op == PK_OP_WR);
+  assign frame_rd   = aln_rx_valid && (aln_rx_tag == PK_TAG_DATA || aln_rx_tag == PK_TAG_TRAIN);
+  assign frame_wcrc = aln_rx_valid && (aln_rx_tag == PK_TAG_WCRC || aln_tag_err);
+
+  // ==========================================================================
+  // Bursts in flight by kind
+  // ==========================================================================
+  logic rd_busy;
+  logic wr_busy;
+  logic tx_busy;
+
+  assign rd_busy = rd_left_q != '0 || rd_pending;
+  assign wr_busy = wr_left_q != '0 || wcrc_pending;
+  assign tx_busy = tx_left_q != '0 || tx_active;
+
+  // ==========================================================================
+  // Per-lane conditions
+  // ==========================================================================
+  logic [DQL-1:0] overlap;
+  logic [RXL-1:0] pos_over;
+
+  always_comb begin
+    for (int l = 0; l < DQL; l++) begin
+      overlap[l] = mux_valid_s1 && spill_on_s2[l] && (mux_dly_s1[l*DW+:DW] < spill_dly_s2[l*DW+:DW]);
+    end
+    for (int l = 0; l < RXL; l++) begin
+      pos_over[l] = (32'(upd_rx_pos[l*PW+:PW]) > PK_POS_MAX);
+    end
+  end
+
+  // ==========================================================================
+  // Gate line contents
+  // ==========================================================================
+  logic [SLOTS-1:0] line_rd;
+  logic [SLOTS-1:0] line_wcrc;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      line_rd[s]   = (tag_q[s*2+:2] == PK_TAG_DATA) || (tag_q[s*2+:2] == PK_TAG_TRAIN);
+      line_wcrc[s] = (tag_q[s*2+:2] == PK_TAG_WCRC) || err_q[s];
+    end
+  end
+
+  // Commands that reached the port and have not been framed yet
+  logic [CNT_W-1:0] rd_owed;
+  logic [CNT_W-1:0] wcrc_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_owed   <= '0;
+      wcrc_owed <= '0;
+    end else begin
+      rd_owed   <= rd_owed + CNT_W'(port_rd) - CNT_W'(frame_rd);
+      wcrc_owed <= wcrc_owed + CNT_W'(port_wr) - CNT_W'(frame_wcrc);
+    end
+  end
+
+  // ==========================================================================
+  // TX path
+  // ==========================================================================
+  // One burst source a clock
+  a_tx_one_source: assert property (!(cod_tx_valid && pat_tx_valid));
+
+  // A burst never lands on the spill of the burst before it
+  a_tx_no_overlap: assert property (overlap == '0);
+
+  // A symbol delay changes only with no TX burst in flight
+  for (genvar l = 0; l < DQL; l++) begin : g_dly
+    a_tx_dly_idle: assert property ($changed(upd_tx_dly[l*DW+:DW]) |-> !$past(tx_busy));
+  end
+
+  // ==========================================================================
+  // RX framing
+  // ==========================================================================
+  // Positions stay in range and change only with no frame of the lane in
+  // flight. EDC lanes also carry write CRCs.
+  a_pos_range: assert property (pos_over == '0);
+
+  for (genvar l = 0; l < DQL; l++) begin : g_pos
+    a_pos_idle: assert property ($changed(upd_rx_pos[l*PW+:PW]) |-> !$past(rd_busy));
+  end
+
+  for (genvar l = DQL; l < RXL; l++) begin : g_pos_edc
+    a_pos_idle: assert property ($changed(upd_rx_pos[l*PW+:PW]) |-> !$past(rd_busy || wr_busy));
+  end
+
+  // The gate changes only with no read or write CRC in flight
+  a_gate_idle: assert property (
+      disable iff (!rst_n || gate_rule_off)
+      $changed(upd_gate) |-> !$past(rd_busy || wr_busy)
+  );
+
+  // The error flag marks a read frame only
+  a_err_on_read: assert property (aln_tag_err |-> frame_rd);
+
+  // ==========================================================================
+  // Busy bits
+  // ==========================================================================
+  // Set in the clock after the issue clock
+  a_iss_rd_busy: assert property (iss_rd |=> (&aln_busy));
+
+  a_iss_tx_busy: assert property (iss_tx |=> (&aln_busy[DQL-1:0]));
+
+  a_iss_wr_busy: assert property (iss_wr |=> (&aln_busy[RXL-1:DQL]));
+
+  // Held while a burst of the kind is in flight
+  a_rx_busy: assert property (rd_busy |-> (&aln_busy));
+
+  a_edc_busy: assert property (wr_busy |-> (&aln_busy[RXL-1:DQL]));
+
+  a_tx_busy: assert property (tx_busy |-> (&aln_busy[DQL-1:0]));
+
+  // ==========================================================================
+  // Gate line bookkeeping
+  // ==========================================================================
+  // A port command was issued no more than the command delay before
+  a_port_rd_issued: assert property (port_rd |-> rd_left_q != '0);
+
+  a_port_wr_issued: assert property (port_wr |-> wr_left_q != '0);
+
+  // Pattern bursts belong to a WRTR issued by the slice. Codec bursts are
+  // not checked here, because the controller may break its write timing.
+  a_pat_issued: assert property (pat_tx_valid |-> tx_left_q != '0);
+
+  // No frame is lost or duplicated
+  a_rd_conserved: assert property (rd_owed == CNT_W'($countones(line_rd)));
+
+  a_wcrc_conserved: assert property (wcrc_owed == CNT_W'($countones(line_wcrc)));
+
+  // Frames still in the line keep their lanes busy
+  a_rd_busy: assert property (line_rd != '0 |-> rd_pending && (&aln_busy));
+
+  a_wcrc_busy: assert property (line_wcrc != '0 |-> wcrc_pending && (&aln_busy[RXL-1:DQL]));
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  a_reset_quiet: assert property (
+      disable iff (1'b0)
+      !rst_n |-> !aln_rx_valid && !aln_tag_err && !afe_tx_en && aln_busy == '0
+  );
+
+endmodule
+
+bind pk_aln pk_aln_chk u_pk_aln_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cod_tx_valid  (cod_tx_valid),
+    .pat_tx_valid  (pat_tx_valid),
+    .seq_iss_valid (seq_iss_valid),
+    .seq_iss_op    (seq_iss_op),
+    .dram_cmd_valid(dram_cmd_valid),
+    .dram_cmd_op   (dram_cmd_op),
+    .upd_rx_pos    (upd_rx_pos),
+    .upd_tx_dly    (upd_tx_dly),
+    .upd_gate      (upd_gate),
+    .aln_rx_valid  (aln_rx_valid),
+    .aln_rx_tag    (aln_rx_tag),
+    .aln_tag_err   (aln_tag_err),
+    .aln_busy      (aln_busy),
+    .afe_tx_en     (afe_tx_en),
+    .mux_valid_s1  (u_tx.mux_valid_s1),
+    .mux_dly_s1    (u_tx.mux_dly_s1),
+    .spill_on_s2   (u_tx.spill_on_s2),
+    .spill_dly_s2  (u_tx.spill_dly_s2),
+    .tx_active     (tx_active),
+    .tag_q         (u_gate.tag_q),
+    .err_q         (u_gate.err_q),
+    .rd_pending    (rd_pending),
+    .wcrc_pending  (wcrc_pending),
+    .rd_left_q     (u_busy.rd_left_q),
+    .wr_left_q     (u_busy.wr_left_q),
+    .tx_left_q     (u_busy.tx_left_q)
+);

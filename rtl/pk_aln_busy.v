@@ -1,0 +1,89 @@
+// ============================================================================
+// pk_aln_busy.v : per-lane busy bits from issued commands
+// ============================================================================
+
+module pk_aln_busy (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        seq_iss_valid,
+    input  wire [ 2:0] seq_iss_op,
+    input  wire [ 3:0] cfg_cmd_delay,
+    input  wire [ 3:0] cfg_wl,
+    input  wire        rd_pending,
+    input  wire        wcrc_pending,
+    input  wire        tx_active,
+    output wire [17:0] aln_busy
+);
+
+  `include "pk_defs.vh"
+
+  localparam integer CD_W = 4;
+  localparam integer TX_W = 5;
+
+  // Write data reaches the pattern mux WL - 3 clocks after the DRAM port
+  // clock. From there the TX path's own valid bits keep the lanes busy.
+  localparam [TX_W-1:0] TX_LEAD = 5'd3;
+
+  localparam [CD_W-1:0] CD_ONE = {{(CD_W - 1) {1'b0}}, 1'b1};
+  localparam [TX_W-1:0] TX_ONE = {{(TX_W - 1) {1'b0}}, 1'b1};
+
+  // ==========================================================================
+  // Commands at the head of the command path
+  // ==========================================================================
+  wire iss_rd = seq_iss_valid && ((seq_iss_op == PK_OP_RD) || (seq_iss_op == PK_OP_RDTR));
+  wire iss_wr = seq_iss_valid && (seq_iss_op == PK_OP_WR);
+  wire iss_tx = seq_iss_valid && ((seq_iss_op == PK_OP_WR) || (seq_iss_op == PK_OP_WRTR));
+
+  // ==========================================================================
+  // Count-down of the latest end
+  // ==========================================================================
+  // One counter per kind holds the clocks left until the youngest command
+  // ends, since a later command never ends sooner. Reads and write CRCs
+  // count only to the DRAM port, where the gate line's own tails take over.
+  reg [CD_W-1:0] rd_left_q;
+  reg [CD_W-1:0] wr_left_q;
+  reg [TX_W-1:0] tx_left_q;
+
+  wire [CD_W-1:0] rd_left_dec = (rd_left_q == {CD_W{1'b0}}) ? rd_left_q : rd_left_q - CD_ONE;
+  wire [CD_W-1:0] wr_left_dec = (wr_left_q == {CD_W{1'b0}}) ? wr_left_q : wr_left_q - CD_ONE;
+  wire [TX_W-1:0] tx_left_dec = (tx_left_q == {TX_W{1'b0}}) ? tx_left_q : tx_left_q - TX_ONE;
+
+  wire [TX_W-1:0] tx_sum = {1'b0, cfg_cmd_delay} + {1'b0, cfg_wl};
+  wire [TX_W-1:0] tx_span = (tx_sum > TX_LEAD) ? tx_sum - TX_LEAD : {TX_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_left_q <= {CD_W{1'b0}};
+      wr_left_q <= {CD_W{1'b0}};
+      tx_left_q <= {TX_W{1'b0}};
+    end else begin
+      if (iss_rd && (cfg_cmd_delay > rd_left_dec)) begin
+        rd_left_q <= cfg_cmd_delay;
+      end else begin
+        rd_left_q <= rd_left_dec;
+      end
+
+      if (iss_wr && (cfg_cmd_delay > wr_left_dec)) begin
+        wr_left_q <= cfg_cmd_delay;
+      end else begin
+        wr_left_q <= wr_left_dec;
+      end
+
+      if (iss_tx && (tx_span > tx_left_dec)) begin
+        tx_left_q <= tx_span;
+      end else begin
+        tx_left_q <= tx_left_dec;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lane busy bits
+  // ==========================================================================
+  wire rx_busy = (rd_left_q != {CD_W{1'b0}}) || rd_pending;
+  wire edc_busy = (wr_left_q != {CD_W{1'b0}}) || wcrc_pending;
+  wire tx_busy = (tx_left_q != {TX_W{1'b0}}) || tx_active;
+
+  assign aln_busy = {{PK_EDC_LANES{rx_busy || edc_busy}}, {PK_DQ_LANES{rx_busy || tx_busy}}};
+
+endmodule
