@@ -1,0 +1,465 @@
+=============================
+Pathankot-PHY Update Protocol
+=============================
+
+1 Design
+========
+
+The update controller ``pk_upd`` changes lane settings while the memory
+controller keeps running. It holds the settings store (live, shadow and
+previous copies of every lane setting), drives the AFE control outputs, and
+runs the PHY-update handshake that borrows the command bus for a swap, a
+retrain or an eye scan. The drift tracker measures and rolls back inside
+refresh gaps, and the sequencer runs retrains and scans, but the rules that
+make a change safe meet in this unit and are collected here.
+
+The protocol guarantees the four properties below, which the models of
+section 7 check:
+
+1. No AFE code of a lane changes while a burst of that lane is in flight, and
+   no burst reaches a pin within SETTLE clocks of a change of its lane.
+2. Every update request ends in a grant and a swap, or in a timeout or
+   withdrawal that leaves live unchanged.
+3. A rollback restores exactly the live code that the last swap replaced.
+4. One party at a time issues commands, and the controller never issues a
+   command inside tRFC of a REF that it cannot see.
+
+All times below are in clocks of ``pk_clk``. Register fields are those of the
+interface specification, section 9.
+
+2 Handshake
+===========
+
+2.1 Signals and timing
+----------------------
+
+``dfi_phyupd_req`` and ``dfi_phyupd_type`` are registers. The type is written
+only in the clock before the request rises and is stable while the request is
+high. A grant is ``dfi_phyupd_ack`` sampled high in a clock in which the
+request is high, and a grant in the clock in which the response timeout
+expires counts.
+
+The controller's response latency is defined on the sampled signals. An
+acknowledge that is high in clock *t* may answer the request in any of the
+clocks *t* - ACK_LATENCY to *t* - 1, and an acknowledge may fall in the first
+clock in which the request is low. When the request falls in clock *f*, the
+acknowledge is therefore low from clock *f* + ACK_LATENCY on, and the
+controller may issue its first command as early as clock *f*.
+
+2.2 Rules
+---------
+
+The rules of the handshake are listed in the table below.
+
+===  ======================================================================
+No.  Rule
+===  ======================================================================
+H1   A tracking, retrain or eye-scan request rises only after the
+     acknowledge has been low for ACK_LATENCY consecutive clocks with the
+     request low. The count starts in the clock in which the request falls,
+     for every fall, whether it ends a grant, a timeout or a withdrawal.
+H2   The release tail of a grant is the acknowledge staying high
+     continuously after the request falls, for at most ACK_LATENCY clocks.
+     It is not flagged.
+H3   Any other acknowledge sampled high while the request is low is ignored,
+     raises ``upd_evt`` bit 2 and so sets PROTO bit 4. This includes a late
+     acknowledge of a withdrawn request and a tail longer than ACK_LATENCY
+     clocks.
+H4   No grant within RESP_TIMEOUT clocks of the request rising withdraws the
+     request, keeps live and shadow, and raises ``upd_evt`` bit 0. The next
+     request of any type but a retrain waits BACKOFF clocks after the quiet
+     interval of H1.
+H5   The slice owns the command bus while a request is granted and in every
+     clock in which the acknowledge is high (``upd_bus_own``).
+===  ======================================================================
+
+H1 covers more than withdrawals. If it held only after a withdrawal, an alarm
+in the last clock of a retrain or tracking window would raise the next request
+while the old acknowledge is still high, and the slice would take that
+acknowledge as the grant of a request that the controller never saw.
+
+3 Tracking Window
+=================
+
+3.1 Request
+-----------
+
+A tracking request is raised from idle when all of the conditions in the
+table below hold.
+
+=====================================  ===================================
+Condition                              Reason
+=====================================  ===================================
+Shadow differs from live on a lane     Something to swap. With
+that is not dead, with TRACK.ENABLE    TRACK.ENABLE clear only UPDATE_REQ
+set, or UPDATE_REQ was written         asks, so software can write several
+                                       fields before the swap.
+MIN_INTERVAL clocks since the last     Bounds the update rate
+tracking request ended
+No refresh gap active                  The tracker may own the gap
+(``seq_gap_active`` low)
+No verify due (section 4.2)            The rollback baseline must belong
+                                       to the swap it judges
+No retrain or eye-scan need            Those go first
+Quiet interval of H1 complete          Stale acknowledge
+=====================================  ===================================
+
+3.2 Drain, swap and release
+---------------------------
+
+After the grant the window waits until ``aln_busy`` is zero. A lane is busy
+from its command's issue clock, including that clock, until the burst is
+framed or has left the pins, and a WR keeps both EDC lanes busy until its CRC
+word is compared. The issue clock must be included because a controller that
+breaks H5 can issue a command in the very clock in which the swap is decided.
+
+The swap is decided in clock *s* and copies shadow into live and live into
+previous for every lane at the end of that clock. The AFE output registers
+follow in clock *s* + 2. The request stays high for H clocks after *s*, where
+
+    H = max(2, SETTLE + 1 - CMD_DELAY - min(RL, WL))
+
+A controller command in the first clock with the request low, *s* + H + 1, is
+then issued after the AFE outputs have changed, so no burst is in flight at the
+change, and it reaches its pin no sooner than *s* + 2 + SETTLE. The earliest
+pin arrival of a command, CMD_DELAY + min(RL, WL) clocks after its issue clock,
+uses the fact that the write data of a WR issued in clock *c* leaves the pins
+in clock *c* + CMD_DELAY + WL. With the defaults H is 2 and the request falls
+in clock *s* + 3.
+
+3.3 Deadline and early release
+------------------------------
+
+If a lane is still busy WIN_DEADLINE clocks after the grant, the window ends
+without a swap. Live and shadow are kept, the request falls, ``upd_evt`` bit 1
+is raised, and a new request follows the quiet interval and BACKOFF. Lanes can
+be busy that long only if the controller broke H5. An acknowledge that falls
+before the swap ends the window the same way.
+
+4 Refresh Gaps and Verify
+=========================
+
+4.1 Requests that meet a refresh gap
+------------------------------------
+
+The controller may issue REF while a request is pending and not yet granted.
+The cases are given in the table below.
+
+=======================================  ====================================
+Case                                     Outcome
+=======================================  ====================================
+Tracking request pending when the REF    Request stays high and its response
+is issued                                timer keeps running. The tracker
+                                         sees ``upd_trk_hold`` and skips its
+                                         dither probes in that gap.
+Tracking request rising in the clock     Allowed. The tracker samples
+of the REF                               ``upd_trk_hold`` in every clock of
+                                         its drain and skips the probes.
+Grant of a tracking request inside a     Normal window. No engine owns the
+gap                                      gap, so the drain and swap run
+                                         inside it.
+Grant of a retrain or eye scan inside a  The sequencer starts the job only
+gap held by the tracker                  after ``dft_gap_done``. The
+                                         request stays high meanwhile.
+Retrain need during a gap                Request raised at once. The verify
+                                         of that gap still runs.
+=======================================  ====================================
+
+4.2 Verify
+----------
+
+Every swap makes a verify due. The first refresh gap that starts after the
+swap measures the live centre of every setting and rolls back each lane that
+got worse (interface specification, section 5.3). The verify is due until
+that gap ends, and no tracking request is raised before. A retrain, eye scan
+or restore load clears it, because previous then holds the new trained value.
+
+Without this rule a software override written after a swap can raise a second
+request before the gap. The second swap then overwrites previous, and a
+rollback restores the first swap's value, whose quality was never measured.
+If instead the second request is granted inside the verify gap, the window
+waits for the tracker's bursts and ends at its deadline.
+
+4.3 Engine timing in a gap
+--------------------------
+
+Engines change the AFE codes through their probe registers and the store's
+output register, so a code changes two clocks after the clock in which the
+engine decides. The rules that follow are binding on the drift tracker and on
+any engine that owns a gap.
+
+1. A probe of lane *l* changes only in a clock in which ``aln_busy[l]`` is
+   low.
+2. The settle time of a probe is counted from the change of the AFE output,
+   two clocks after the probe write. An RDTR issued in the clock after a
+   probe write lands inside the settle time.
+3. The last change of a gap, including the restore of every probe and a
+   rollback, is decided in a clock with ``seq_gap_left`` at least
+   max(3, SETTLE + 2 - CMD_DELAY - min(RL, WL)). A later change meets the
+   controller's first command after tRFC in flight or its burst inside the
+   settle time.
+
+5 Retrain, Eye Scan and Escalation
+==================================
+
+5.1 Retrain request
+-------------------
+
+A rising edge of ``mon_retrain_req`` after ``dfi_init_complete`` is an alarm
+crossing. It sets the retrain need unless a retrain is already needed or
+granted, or escalation has stopped. A TRAIN_START written after
+``dfi_init_complete`` sets it as well, and is not counted for escalation. The
+need is cleared by the grant.
+
+A pending tracking or eye-scan request is withdrawn at once, a granted
+tracking window is finished, any tracking backoff is cut short, and the retrain
+request rises after the quiet interval of H1. The bound from the crossing to
+the rising request is
+
+    WIN_DEADLINE + H + 2 x ACK_LATENCY + 4
+
+which is 78 clocks with the defaults and 286 with the largest register
+values, inside the 1,024 of the requirement. A retrain request that times out
+is retried after BACKOFF, while the link keeps running on live.
+
+5.2 Retrain and eye-scan window
+-------------------------------
+
+The grant pulses ``upd_retrain_go`` or ``upd_scan_go``. The sequencer starts
+the job once the tracker has released any gap it holds, so a verify in
+progress ends first. Controller bursts issued before the grant can still be in
+flight, so every engine of the job moves a probe only on an idle lane, as in
+section 4.3. The request falls in the clock after
+``seq_retrain_done``, which the sequencer raises only once tRFC has passed
+since its own last REF, because the controller cannot see that REF. Alarm
+crossings while a retrain is granted are discarded, since the monitor's
+windowed counts are cleared at its end.
+
+5.3 Escalation
+--------------
+
+Each completed retrain caused by an alarm counts. A crossing that finds the
+count at RETRAIN_LIMIT stops escalation, raises ``upd_evt`` bit 3, and no
+retrain is requested. ``mon_all_clear`` clears the count and restarts
+escalation. ``upd_retrain_state`` reports the state as listed in the table
+below.
+
+=====  ================================================
+Value  State
+=====  ================================================
+0      No retrain needed
+1      Retrain needed or requested, no grant yet
+2      Retrain granted and running
+3      Escalation stopped
+=====  ================================================
+
+6 Settings Store
+================
+
+Every lane setting has a live, a shadow and a previous register, and the slice
+gate delay has one register. The writes that can meet in one clock on one
+setting are resolved in the order of the table below, first row first.
+
+=====================  =========================================================
+Write                  Effect
+=====================  =========================================================
+Restore load           Live, shadow and previous take the RESTORE value
+Training load          Live, shadow and previous take the owner's probe, on
+                       every setting whose probe enable is high
+Rollback of the lane   Live takes previous. Shadow takes previous, or an
+                       override in the same clock.
+Swap                   Live takes shadow and previous takes live. Shadow keeps
+                       its value or takes an override in the same clock.
+Override               Shadow takes the register value
+Tracker step           Shadow takes the tracker value
+=====================  =========================================================
+
+The AFE outputs and the positions and symbol delays to the alignment unit are
+registers loaded every clock from the owner's probe where its enable is high
+and from live elsewhere. They change only when live or a probe changes. A
+lane's PI code and its position, and a TX PI code and its symbol delay, come
+from one register each and always change in the same clock.
+
+7 Model Check
+=============
+
+7.1 Models
+----------
+
+Two Murphi models check the protocol at the smallest sizes at which its
+requests collide. ``make -C dv/model`` builds and runs both, then removes each
+rule of section 8 in turn and expects its counterexample. The run takes about
+two minutes and is outside CI. Each verifier is generated by rumur and compiled with ``-O2 -mcx16``, and a
+run longer than 300 seconds fails. Idle fields are left undefined, and reading
+one is an error.
+
+The handshake model steps the update controller, a controller that may
+acknowledge promptly, late, in the withdrawal clock or never, two lanes (a DQ
+lane and its EDC lane), refresh gaps with a verify or probe engine, register
+and tracker shadow writes, alarms and escalation. A controller that breaks H5
+may issue RD or WR inside a tracking window. An acknowledge that a state does
+not expect is an error.
+
+The pipeline model steps the issue-clock busy bits, the command delay, bursts
+to their pins and framing, the swap decision, the store's live, shadow and
+previous, the probe registers and the AFE output register, and checks every
+burst against the settle time at its pin.
+
+The sizes and results of the two models are listed in the table below. The
+run times are for eight threads.
+
+=============  ============================================  ========  ===========
+Model          Sizes                                         States    Time
+=============  ============================================  ========  ===========
+Handshake      ACK_LATENCY 2, RESP_TIMEOUT 3, WIN_DEADLINE   323,962   under 1 min
+               4, H 1, BACKOFF 2, tRFC 6, read busy 2,
+               write CRC busy 3, retrain up to 4 clocks,
+               RETRAIN_LIMIT 2, two setting values
+Pipeline       CMD_DELAY 2, RL 2, WL 1, WCRCL 1, framing 1,  227,316   under 1 min
+               SETTLE 4, H 2, tRFC 12, ACK_LATENCY 2, two
+               setting values
+=============  ============================================  ========  ===========
+
+7.2 Checks
+----------
+
+The checks of the two models are listed in the table below.
+
+=================================================  ===========  ===========
+Check                                              Handshake    Pipeline
+=================================================  ===========  ===========
+Live changes only on idle lanes                    yes          yes
+No burst at its pin within SETTLE of a change      no           yes
+No controller command before a pending AFE change  no           yes
+No acknowledge that a state does not expect        yes          yes
+No stray-acknowledge flag on a release tail        yes          no
+Rollback restores the code before the swap         yes          yes
+Deadline reached only with a controller            yes          no
+breaking H5
+Controller command never inside a slice tRFC       yes          no
+Retrain engine moves no probe on a busy lane       yes          no
+Retrain request within its bound of the crossing   yes          no
+Request held no longer than its bound              yes          no
+Probe restored before the gap ends                 no           yes
+Deadlock                                           yes          yes
+=================================================  ===========  ===========
+
+7.3 What the models leave out
+-----------------------------
+
+The models leave out lane counts above two, setting values beyond two, the
+eye-scan type (a retrain stands for it), MIN_INTERVAL, tREFI and the slice's
+periodic REF (one REF at any clock of a retrain stands for them), dead lanes,
+the monitor's windows (an alarm is a level set and cleared at any clock), and
+the tracker's dither steps (a shadow write at any clock stands for them). The
+handshake model has one engine burst per gap, and the pipeline model has no
+timeouts, retrain or escalation.
+
+8 Counterexamples and Tests
+===========================
+
+Each rule in the table below is needed. With the rule removed from its model
+(the switch named in the second column set false), the model ends in the
+failure named in the third column. The failing trace is the stimulus of the
+test listed for it in the next table.
+
+===  =================  ==================  ===================================
+No.  Rule               Switch              Failure without the rule
+===  =================  ==================  ===================================
+C1   H1 after a         QUIET_WITHDRAW      Late acknowledge of a withdrawn
+     withdrawal                             tracking request taken as the
+                                            retrain grant, then falls
+C2   H1 after a grant   QUIET_EVERY_FALL    Release tail of a retrain taken as
+                                            the grant of the next retrain
+C3   H2                 TAIL_IGNORED        Every completed window flagged as a
+                                            stray acknowledge
+C4   Section 4.2        VERIFY_FIRST        Second swap before the verify gap,
+                                            rollback to the wrong code, or a
+                                            window granted inside the verify
+                                            gap reaching its deadline
+C5   Busy from the      SWAP_BYPASS         Swap in the clock of a controller
+     issue clock                            RD, live changes under the burst
+C6   Busy rule for the  RETRAIN_DRAINS      Retrain engine moves a probe with a
+     retrain engines                        write CRC in flight
+C7   Request held for   RETRAIN_WAITS_RFC   Controller RD inside tRFC of the
+     tRFC after a                           slice's last REF
+     slice REF
+C8   Busy set at the    BUSY_FROM_DFI       Probe written while an RDTR sits in
+     issue clock, not                       the command delay, AFE code changes
+     the DRAM port                          under it
+C9   Hold of H clocks   HOLD_FULL           With H - 1, a controller WR reaches
+                                            its pin inside the settle time
+C10  Section 4.3 rule   GAP_DEADLINE        Probe restored in the last gap
+     3                                      clock, the controller's first RD
+                                            meets an unsettled lane
+C11  Section 4.3 rule   SETTLE_AT_AFE       RDTR issued in the clock after a
+     2                                      probe write, AFE code changes under
+                                            it
+===  =================  ==================  ===================================
+
+The tests are run once the update controller lands, C1 to C5 and C9 in the
+unit testbench of the update controller (``make -f dv/unit/upd/upd.mk test``)
+and the others at the top level. Their stimuli and expected results are
+listed in the table below.
+
+===  ==================  ===========================================  ===========================================
+No.  Test                Stimulus                                     Expected
+===  ==================  ===========================================  ===========================================
+C1   late_ack_retrain    Tracking request, no grant, alarm crossing,  Withdrawal, no grant taken, ``upd_evt``
+                         acknowledge from the withdrawal clock on,    bit 2, retrain request only after
+                         held for ACK_LATENCY clocks                  ACK_LATENCY clocks of low acknowledge,
+                                                                      then a normal grant
+C2   tail_then_request   Retrain granted and done, alarm crossing as  Next request rises only after the tail has
+                         the request falls, acknowledge tails of 1    fallen and ACK_LATENCY low clocks, no
+                         to ACK_LATENCY clocks                        ``upd_evt`` bit 2
+C3   release_tail        200 windows with tails of 0 to               No ``upd_evt`` bit 2, so no PROTO bit 4
+                         ACK_LATENCY clocks
+C4   verify_first        Swap, override written, UPDATE_REQ with      No second request until the first gap
+                         MIN_INTERVAL 0, no REF for 200 clocks, then  after the swap has ended, rollback
+                         REF and a rollback in the gap                restores the pre-swap code exactly
+C5   swap_with_command   Controller issues RD or WR in every clock    No swap while a command is issued, no AFE
+                         in which its acknowledge is high             change with a lane busy, deadline reached,
+                                                                      ``upd_evt`` bit 1
+C6   retrain_drain       Alarm crossing with a WR issued in the       First probe of the retrain after the CRC
+                         clock before the grant                       word is compared, exact CRC counts
+C7   retrain_own_ref     Retrain long enough for slice REFs, done in  Request falls no sooner than tRFC after the
+                         the clock after a slice REF, controller RD   slice REF, DRAM model sees no RD inside
+                         at the first legal clock                     tRFC
+C8   probe_in_delay      Tracker probe on a lane whose RDTR was       No AFE change while the lane's busy bit is
+                         issued CMD_DELAY - 1 clocks before           low only because of the delay, invariant 1
+C9   hold_settle         SETTLE 8, CMD_DELAY 1, WL 6, RL 4, and four  Request held H = 4 clocks after the swap
+                         other latency sets, controller dropping the  (H of each set), no command before the
+                         acknowledge and issuing WR or RD in the      AFE change, every burst at its pin after
+                         first clock with the request low             the settle time
+C10  gap_last_restore    Tracker restoring probes as late as          Restore decided with ``seq_gap_left`` at
+                         allowed, RD at the first clock after tRFC    least the rule 3 margin, invariant 1
+C11  probe_then_rdtr     Tracker issuing RDTR as soon as allowed      Every RDTR burst sampled at least SETTLE
+                         after each probe write                       clocks after its AFE change
+===  ==================  ===========================================  ===========================================
+
+The other tests of the unit testbench are listed in the table below. Every
+test also runs the bound checker and compares the settings store and the AFE
+outputs with a reference copy in every clock.
+
+==================  ==========================================================
+Test                Checks
+==================  ==========================================================
+window              20 windows under traffic, swap in one clock, previous
+                    kept, request held H clocks
+timeout             RESP_TIMEOUT, quiet interval and BACKOFF before the retry,
+                    live kept, grant in the timeout clock wins
+retrain_bound       60 alarm crossings against pending, granted, denied and
+                    backed-off requests, retrain request within the bound of
+                    section 5.1
+escalation          RETRAIN_LIMIT, ``upd_evt`` bit 3, retrain state 3, clear by
+                    ``mon_all_clear``, software retrain
+store               Swap and override, rollback and override, rollback and
+                    tracker step, override and tracker step in one clock,
+                    probes, training load, eye-scan window
+soak                30,000 clocks of random traffic, answers, overrides,
+                    alarms, refresh and eye scans
+broken_ack          Acknowledge dropped inside a window (ends it like the
+                    deadline, no swap) and a tail longer than ACK_LATENCY
+                    (``upd_evt`` bit 2)
+reset_mid           Reset inside a request, restore and a window after it
+==================  ==========================================================

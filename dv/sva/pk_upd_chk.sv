@@ -1,0 +1,340 @@
+// ============================================================================
+// pk_upd_chk.sv : update handshake and settings store assertions
+// ============================================================================
+
+module pk_upd_chk (
+    input logic         clk,
+    input logic         rst_n,
+
+    input logic         dfi_phyupd_req,
+    input logic [  1:0] dfi_phyupd_type,
+    input logic         dfi_phyupd_ack,
+
+    input logic [  3:0] cfg_settle,
+    input logic [  3:0] cfg_cmd_delay,
+    input logic [  4:0] cfg_rl,
+    input logic [  3:0] cfg_wl,
+    input logic [ 15:0] cfg_resp_timeout,
+    input logic [  7:0] cfg_win_deadline,
+    input logic [  3:0] cfg_ack_latency,
+
+    input logic         seq_gap_active,
+    input logic         seq_retrain_done,
+    input logic [ 17:0] aln_busy,
+    input logic [ 17:0] dft_rollback,
+
+    input logic [107:0] afe_rx_pi,
+    input logic [ 95:0] afe_tx_pi,
+    input logic [125:0] afe_thr_upper,
+    input logic [125:0] afe_thr_lower,
+    input logic [125:0] upd_rx_pos,
+    input logic [ 63:0] upd_tx_dly,
+
+    input logic [233:0] upd_live_rxph,
+    input logic [125:0] upd_live_thu,
+    input logic [125:0] upd_live_thl,
+    input logic [159:0] upd_live_txph,
+    input logic [233:0] upd_shadow_rxph,
+    input logic [125:0] upd_shadow_thu,
+    input logic [125:0] upd_shadow_thl,
+    input logic [159:0] upd_shadow_txph,
+    input logic [233:0] upd_prev_rxph,
+    input logic [125:0] upd_prev_thu,
+    input logic [125:0] upd_prev_thl,
+    input logic [159:0] upd_prev_txph,
+
+    input logic         swap,
+    input logic         train_load,
+    input logic         upd_bus_own,
+    input logic         upd_retrain_go,
+    input logic         upd_scan_go,
+    input logic         upd_trk_hold,
+    input logic [  7:0] upd_evt
+);
+
+`include "pk_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Reference terms
+  // --------------------------------------------------------------------------
+  localparam int WARMUP = 4;
+
+  logic req;
+  logic ack;
+  logic grant;
+  int   quiet_clocks;
+  int   hold_clocks;
+  int   pin_min;
+
+  assign req   = dfi_phyupd_req;
+  assign ack   = dfi_phyupd_ack;
+  assign grant = req && ack;
+
+  assign quiet_clocks = (cfg_ack_latency == 0) ? 1 : int'(cfg_ack_latency);
+  assign pin_min = int'(cfg_cmd_delay) + ((int'(cfg_rl) < int'(cfg_wl)) ? int'(cfg_rl) :
+                                                                          int'(cfg_wl));
+  assign hold_clocks = (int'(cfg_settle) + 1 - pin_min > 2) ? int'(cfg_settle) + 1 - pin_min : 2;
+
+  int   warm_q;
+  int   quiet_q;
+  int   wait_q;
+  int   since_grant_q;
+  int   hold_q;
+  int   since_fall_q;
+  logic req_q;
+  logic ack_q;
+  logic granted_q;
+  logic track_win_q;
+  logic run_q;
+  logic swapped_q;
+  logic tail_q;
+
+  // Release tail: acknowledge high since the grant, for at most
+  // ACK_LATENCY clocks after the request falls
+  logic fell_now;
+  logic tail_now;
+
+  assign fell_now = req_q && !req;
+  assign tail_now = fell_now ? (granted_q && ack_q && ack) : (tail_q && ack);
+
+  // Grant state as seen on the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_q        <= 0;
+      quiet_q       <= 0;
+      wait_q        <= 0;
+      since_grant_q <= 0;
+      hold_q        <= 0;
+      since_fall_q  <= 0;
+      req_q         <= 1'b0;
+      ack_q         <= 1'b0;
+      granted_q     <= 1'b0;
+      track_win_q   <= 1'b0;
+      run_q         <= 1'b0;
+      swapped_q     <= 1'b0;
+      tail_q        <= 1'b0;
+    end else begin
+      if (warm_q < WARMUP) warm_q <= warm_q + 1;
+      req_q   <= req;
+      ack_q   <= ack;
+      quiet_q <= (!req && !ack) ? quiet_q + 1 : 0;
+
+      if (!req) begin
+        granted_q   <= 1'b0;
+        track_win_q <= 1'b0;
+        run_q       <= 1'b0;
+        wait_q      <= 0;
+      end else if (grant && !granted_q) begin
+        granted_q     <= 1'b1;
+        track_win_q   <= dfi_phyupd_type == PK_UPD_TRACK;
+        run_q         <= dfi_phyupd_type != PK_UPD_TRACK;
+        since_grant_q <= 1;
+      end else begin
+        if (!granted_q) wait_q <= wait_q + 1;
+        since_grant_q <= since_grant_q + 1;
+      end
+
+      if (swap) begin
+        swapped_q <= 1'b1;
+        hold_q    <= 0;
+      end else if (!req) begin
+        swapped_q <= 1'b0;
+      end else if (swapped_q) begin
+        hold_q <= hold_q + 1;
+      end
+
+      if (req) begin
+        tail_q       <= 1'b0;
+        since_fall_q <= 0;
+      end else begin
+        tail_q       <= tail_now && (since_fall_q + 1 < quiet_clocks);
+        since_fall_q <= since_fall_q + 1;
+      end
+    end
+  end
+
+  wire warm = warm_q >= WARMUP;
+
+  // --------------------------------------------------------------------------
+  // Handshake
+  // --------------------------------------------------------------------------
+  a_type_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req && $past(req) |-> $stable(dfi_phyupd_type));
+
+  a_type_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) req |-> dfi_phyupd_type != 2'd3);
+
+  // H1: acknowledge low for ACK_LATENCY clocks with the request low first
+  a_quiet_before_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      req && !req_q |-> quiet_q >= quiet_clocks);
+
+  a_response_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req && !granted_q && !grant |-> wait_q < int'(cfg_resp_timeout));
+
+  a_timeout_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      upd_evt[0] |-> fell_now && !granted_q && wait_q + 1 >= int'(cfg_resp_timeout));
+
+  a_tracking_not_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      req && !req_q && dfi_phyupd_type == PK_UPD_TRACK |-> !$past(seq_gap_active));
+
+  a_bus_own :
+  assert property (@(posedge clk) disable iff (!rst_n) ack || (req && granted_q) |-> upd_bus_own);
+
+  a_trk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req && dfi_phyupd_type == PK_UPD_TRACK |-> upd_trk_hold);
+
+  // H2, H3: stray acknowledge flagged, release tail not
+  a_stray_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      upd_evt[2] == $past(ack && !req && !tail_now));
+
+  // --------------------------------------------------------------------------
+  // Tracking window
+  // --------------------------------------------------------------------------
+  a_swap_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap |-> grant && granted_q && track_win_q && aln_busy == 18'd0);
+
+  a_swap_once :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> !swapped_q);
+
+  a_deadline_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      upd_evt[1] |-> fell_now && granted_q && track_win_q && !swapped_q);
+
+  a_escalate_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      upd_evt[3] |-> !$past(run_q && dfi_phyupd_type == PK_UPD_RETRAIN) && !upd_retrain_go);
+
+  a_reserved_events :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_evt[7:5] == 3'd0);
+
+  a_swap_event :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |=> upd_evt[4]);
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fell_now && swapped_q |-> hold_q == hold_clocks);
+
+  a_window_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req && granted_q && track_win_q && !swapped_q |-> since_grant_q <= int'(cfg_win_deadline));
+
+  // --------------------------------------------------------------------------
+  // Retrain and eye scan
+  // --------------------------------------------------------------------------
+  a_run_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && !granted_q && dfi_phyupd_type != PK_UPD_TRACK |=>
+      (upd_retrain_go == ($past(dfi_phyupd_type) == PK_UPD_RETRAIN)) &&
+      (upd_scan_go == ($past(dfi_phyupd_type) == PK_UPD_SCAN)));
+
+  a_run_go_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_retrain_go || upd_scan_go |-> $past(grant && !granted_q));
+
+  a_run_drop :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      fell_now && run_q |-> $past(seq_retrain_done));
+
+  // --------------------------------------------------------------------------
+  // Settings store
+  // --------------------------------------------------------------------------
+  wire store_quiet = !train_load && (dft_rollback == 18'd0);
+
+  a_swap_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap && store_quiet |=>
+      upd_live_rxph == $past(upd_shadow_rxph) && upd_live_thu == $past(upd_shadow_thu) &&
+      upd_live_thl == $past(upd_shadow_thl) && upd_live_txph == $past(upd_shadow_txph) &&
+      upd_prev_rxph == $past(upd_live_rxph) && upd_prev_thu == $past(upd_live_thu) &&
+      upd_prev_thl == $past(upd_live_thl) && upd_prev_txph == $past(upd_live_txph));
+
+  a_live_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      $changed(upd_live_rxph) || $changed(upd_live_thu) || $changed(upd_live_thl) ||
+      $changed(upd_live_txph) |-> $past(swap || train_load || (dft_rollback != 18'd0)));
+
+  a_prev_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || !warm)
+      $changed(upd_prev_rxph) || $changed(upd_prev_thu) || $changed(upd_prev_thl) ||
+      $changed(upd_prev_txph) |-> $past(swap || train_load));
+
+  for (genvar l = 0; l < PK_RX_LANES; l++) begin : g_rx
+    // Rollback restores exactly the previous code
+    a_rollback :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dft_rollback[l] && !train_load |=>
+        upd_live_rxph[13*l+:13] == $past(upd_prev_rxph[13*l+:13]) &&
+        upd_live_thu[7*l+:7] == $past(upd_prev_thu[7*l+:7]) &&
+        upd_live_thl[7*l+:7] == $past(upd_prev_thl[7*l+:7]));
+
+    // No setting of a busy lane changes
+    a_rx_busy :
+    assert property (@(posedge clk) disable iff (!rst_n || !warm)
+        $changed(afe_rx_pi[6*l+:6]) || $changed(upd_rx_pos[7*l+:7]) ||
+        $changed(afe_thr_upper[7*l+:7]) || $changed(afe_thr_lower[7*l+:7]) |->
+        !$past(aln_busy[l], 2));
+  end
+
+  for (genvar l = 0; l < PK_DQ_LANES; l++) begin : g_tx
+    a_rollback :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dft_rollback[l] && !train_load |=>
+        upd_live_txph[10*l+:10] == $past(upd_prev_txph[10*l+:10]));
+
+    a_tx_busy :
+    assert property (@(posedge clk) disable iff (!rst_n || !warm)
+        $changed(afe_tx_pi[6*l+:6]) || $changed(upd_tx_dly[4*l+:4]) |-> !$past(aln_busy[l], 2));
+  end
+
+endmodule
+
+bind pk_upd pk_upd_chk u_pk_upd_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .dfi_phyupd_req   (dfi_phyupd_req),
+    .dfi_phyupd_type  (dfi_phyupd_type),
+    .dfi_phyupd_ack   (dfi_phyupd_ack),
+    .cfg_settle       (cfg_settle),
+    .cfg_cmd_delay    (cfg_cmd_delay),
+    .cfg_rl           (cfg_rl),
+    .cfg_wl           (cfg_wl),
+    .cfg_resp_timeout (cfg_resp_timeout),
+    .cfg_win_deadline (cfg_win_deadline),
+    .cfg_ack_latency  (cfg_ack_latency),
+    .seq_gap_active   (seq_gap_active),
+    .seq_retrain_done (seq_retrain_done),
+    .aln_busy         (aln_busy),
+    .dft_rollback     (dft_rollback),
+    .afe_rx_pi        (afe_rx_pi),
+    .afe_tx_pi        (afe_tx_pi),
+    .afe_thr_upper    (afe_thr_upper),
+    .afe_thr_lower    (afe_thr_lower),
+    .upd_rx_pos       (upd_rx_pos),
+    .upd_tx_dly       (upd_tx_dly),
+    .upd_live_rxph    (upd_live_rxph),
+    .upd_live_thu     (upd_live_thu),
+    .upd_live_thl     (upd_live_thl),
+    .upd_live_txph    (upd_live_txph),
+    .upd_shadow_rxph  (upd_shadow_rxph),
+    .upd_shadow_thu   (upd_shadow_thu),
+    .upd_shadow_thl   (upd_shadow_thl),
+    .upd_shadow_txph  (upd_shadow_txph),
+    .upd_prev_rxph    (upd_prev_rxph),
+    .upd_prev_thu     (upd_prev_thu),
+    .upd_prev_thl     (upd_prev_thl),
+    .upd_prev_txph    (upd_prev_txph),
+    .swap             (swap),
+    .train_load       (train_load),
+    .upd_bus_own      (upd_bus_own),
+    .upd_retrain_go   (upd_retrain_go),
+    .upd_scan_go      (upd_scan_go),
+    .upd_trk_hold     (upd_trk_hold),
+    .upd_evt          (upd_evt)
+);
