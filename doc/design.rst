@@ -127,7 +127,9 @@ The tracker posts shadow steps with ``dft_sh_we_*`` when its gap ends, and
 rolls a lane back with ``dft_rollback``. ``upd_trk_hold`` is high while a
 tracking request is pending or a window runs, and the tracker then skips its
 dither probes but still verifies the last swap. ``upd_swap_evt`` marks the
-clock of a swap.
+clock of a swap. The timing rules that bind an engine in a gap, and the order
+of writes in the settings store, are in the Pathankot-PHY Update Protocol,
+sections 4.3 and 6.
 
 2.7 Update controller and sequencer
 -----------------------------------

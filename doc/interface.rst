@@ -274,37 +274,49 @@ A grant is ``dfi_phyupd_ack`` sampled high in a clock in which
 ``dfi_phyupd_req`` is high. A grant in the clock in which the response timeout
 expires counts as a grant.
 
-The controller drops ``dfi_phyupd_ack`` within ACK_LATENCY clocks after the
-request falls (PHYUPD register, default 4, at most 8) and issues commands again
-once the acknowledge is low. An acknowledge sampled high while the request is
-low, including the first clock after a withdrawal, is ignored and sets PROTO
-bit 4.
+The controller answers within ACK_LATENCY clocks (PHYUPD register, default 4,
+at most 8). It drops ``dfi_phyupd_ack`` within ACK_LATENCY clocks after the
+request falls and may issue commands from the clock in which the request is
+low. The acknowledge may stay high continuously for up to ACK_LATENCY clocks
+after a granted request falls. Any other acknowledge sampled high while the
+request is low, such as a late acknowledge of a withdrawn request, is ignored
+and sets PROTO bit 4.
 
 If no grant arrives within RESP_TIMEOUT clocks of the request rising, the slice
 withdraws the request, keeps its live settings and its pending shadow, raises
-the UPD_TIMEOUT interrupt, and requests again after BACKOFF clocks. After any
-withdrawal the request stays low until the acknowledge has been low for
-ACK_LATENCY consecutive clocks, so a late acknowledge of a withdrawn request is
-never taken as the grant of the next one.
+the UPD_TIMEOUT interrupt, and requests again after BACKOFF clocks. After every
+fall of the request, granted or not, the request stays low until the
+acknowledge has been low for ACK_LATENCY consecutive clocks, so a stale
+acknowledge is never taken as the grant of the next request.
 
 5.3 Tracking window
 -------------------
 
-A tracking request is raised when a shadow setting differs from live, no sooner
-than MIN_INTERVAL clocks after the last update and never while a refresh gap is
-in use. After the grant the slice waits until no lane is busy, copies live into
-previous and shadow into live for every lane in one clock, and drops the
-request once a command issued by the controller in the following clock could
-no longer reach a pin within SETTLE clocks of the change. The traffic blocked
-by one window, from the controller's last command before the acknowledge to
-its first command after it, is at most 32 clocks.
+With TRACK.ENABLE set, a tracking request is raised when a shadow setting of a
+lane that is not dead differs from live. With it clear, only UPDATE_REQ raises
+one. A request is raised no sooner than MIN_INTERVAL clocks after the last one
+ended, never while a refresh gap is in use, and never between a swap and the
+end of the first refresh gap after it, which verifies the swap. After the
+grant the slice waits until no lane is busy, copies live into previous and
+shadow into live for every lane in one clock *s*, and holds the request for H
+clocks after *s*, where
+
+    H = max(2, SETTLE + 1 - CMD_DELAY - min(RL, WL)).
+
+The AFE outputs change in clock *s* + 2, and a controller command in the
+first clock with the request low reaches its pin after the settle time. The
+traffic blocked by one window, from the controller's last command before the
+acknowledge to its first command after it, is at most 32 clocks. An
+acknowledge that falls before the swap ends the window without a swap, as a
+deadline does.
 
 A lane is busy from the clock of a command that makes a burst on it (RD, RDTR
 and WR, WRTR) until that burst has been framed or has left the pins. A WR also
 keeps both EDC lanes busy until its returned CRC word has been compared. If a
 lane is still busy WIN_DEADLINE clocks after the grant, the window ends as a
 timeout: no swap, live kept, request dropped, the UPD_DEADLINE interrupt, and a
-new request after BACKOFF clocks.
+new request after BACKOFF clocks. The detailed rules, and the protocol model
+that checks them, are in the Pathankot-PHY Update Protocol, sections 2 to 4.
 
 The first refresh gap after a swap measures every setting that the swap
 changed, and a lane whose errors exceed the baseline measured before the swap
@@ -636,6 +648,8 @@ command
 Swap and shadow override of one lane   Live takes the old shadow, shadow takes
                                        the override
 Tracker shadow step and override of    Override wins, tracker step dropped
+one lane
+Rollback and tracker shadow step of    Rollback wins, tracker step dropped
 one lane
 Rollback and override of one lane      Live takes previous, shadow takes the
                                        override

@@ -211,8 +211,8 @@ module pk_slice #(
   wire [RXL-1:0]        thr_prb_thu_en, tim_prb_thu_en, eye_prb_thu_en, dft_prb_thu_en;
   wire [RXL*7-1:0]      thr_prb_thl, tim_prb_thl, eye_prb_thl, dft_prb_thl;
   wire [RXL-1:0]        thr_prb_thl_en, tim_prb_thl_en, eye_prb_thl_en, dft_prb_thl_en;
-  wire [DQL*10-1:0]     thr_prb_txph, tim_prb_txph, eye_prb_txph, dft_prb_txph;
-  wire [DQL-1:0]        thr_prb_txph_en, tim_prb_txph_en, eye_prb_txph_en, dft_prb_txph_en;
+  wire [DQL*10-1:0]     thr_prb_txph, tim_prb_txph, dft_prb_txph;
+  wire [DQL-1:0]        thr_prb_txph_en, tim_prb_txph_en, dft_prb_txph_en;
   wire [5:0]            tim_prb_gate;
   wire                  tim_prb_gate_en;
   wire                  thr_ld, tim_ld;
@@ -749,10 +749,6 @@ module pk_slice #(
     end
   endgenerate
 
-  // The scanner never moves a write phase
-  assign eye_prb_txph    = {DQL * 10{1'b0}};
-  assign eye_prb_txph_en = {DQL{1'b0}};
-
   // ==========================================================================
   // Error monitor
   // ==========================================================================
@@ -862,6 +858,11 @@ module pk_slice #(
           .dft_rollback_evt(dft_rollback_evt)
       );
     end else begin : g_no_dft
+      // Tracker inputs have no reader in this build
+      wire unused_dft = ^{cfg_trk_hyst, cfg_trk_margin, cfg_trk_floor, cfg_trk_range,
+                          cfg_rb_margin, seq_gap_start, seq_gap_left, dft_cmd_ready,
+                          upd_trk_hold, upd_swap_evt};
+
       assign dft_gap_done     = 1'b1;
       assign dft_cmd_valid    = 1'b0;
       assign dft_cmd_op       = PK_OP_NOP;
@@ -928,6 +929,8 @@ module pk_slice #(
       .seq_lane_dead    (seq_lane_dead),
       .seq_restore      (reg_restore_start),
       .aln_busy         (aln_busy),
+      .seq_iss_valid    (seq_iss_valid),
+      .seq_iss_op       (seq_iss_op),
       .mon_retrain_req  (mon_retrain_req),
       .mon_all_clear    (mon_all_clear),
       .reg_update_req   (reg_update_req),
