@@ -1,0 +1,107 @@
+# ============================================================================
+# flow.mk : command lines of gatesyn, laypnr, poppy and eqcheck
+# ============================================================================
+# Included by the top Makefile and by dv/dv.mk. The callers set TOP,
+# FILELIST, SDC, JOBS, the library lists and the macro variables.
+
+GATESYN ?= gatesyn
+LAYPNR  ?= laypnr
+POPPY   ?= poppy
+EQCHECK ?= eqcheck
+
+# Called by lint, elab and test
+FLOW_CI_TOOLS := $(GATESYN)
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+# $(call elab_run,PARAMS)
+# Refuses latches, combinational loops and undriven or multiply driven nets.
+# The macro models are trusted and stay black boxes.
+elab_run = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
+  -D $(MACRO_DEFINE) \
+  $(addprefix --ours ,$(MACRO_MODELS)) \
+  $(addprefix --blackbox ,$(MACRO_CELLS)) \
+  $(addprefix -G,$(1)) \
+  -F $(FILELIST)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# $(call synth_run,OUT_DIR,PARAMS)
+# Writes the netlist, reports and synth.log into OUT_DIR, and summary.txt
+# with the estimate notes, totals and the worst endpoint of each unit.
+synth_run = mkdir -p $(1) && \
+  { SYNTH_TOP=$(TOP) \
+    SYNTH_FILELIST=$(FILELIST) \
+    SYNTH_SDC=$(SDC) \
+    SYNTH_OUT=$(1) \
+    SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" \
+    SYNTH_DONT_USE="$(DONT_USE)" \
+    SYNTH_DEFINES="$(MACRO_DEFINE)" \
+    SYNTH_PARAMS="$(2)" \
+    SYNTH_STAGES="$(SYNTH_STAGES)" \
+    SYNTH_THREADS=$(JOBS) \
+    $(GATESYN) tools/synth.tcl > $(1)/synth.log 2>&1 \
+    || { tail -n 40 $(1)/synth.log; echo "synthesis failed, see $(1)/synth.log" >&2; exit 1; }; } && \
+  { grep -E '\[FLOW-04[0-2]\]' $(1)/synth.log; \
+    cat $(1)/results.txt $(1)/units.txt; } > $(1)/summary.txt
+
+# ----------------------------------------------------------------------------
+# Simulator build
+# ----------------------------------------------------------------------------
+# poppy verilate takes the options of verilator, so dv/dv.mk builds the same
+# harness with either one (DV_SIM=simulator picks this one).
+SIM_VERILATE := $(POPPY) verilate
+
+# ----------------------------------------------------------------------------
+# Equivalence of the synthesized netlist
+# ----------------------------------------------------------------------------
+# $(call equiv_run,DIR)
+# Expects DIR/synth from synth_run with SYNTH_STAGES=DIR/in/stages. The
+# checker refuses inputs in its working folder, so they go to DIR/in.
+# Registers are paired one to one, and one may hold the complement of its
+# partner because the ASAP7 flops with a reset have an inverted output only.
+# Only exit 0 is a pass. Exit 2 (no answer) fails like a difference.
+equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
+  $(GATESYN) ref --top $(TOP) -D $(MACRO_DEFINE) \
+    $(addprefix --blackbox ,$(MACRO_CELLS)) \
+    -F $(FILELIST) $(MACRO_MODELS) \
+    -o $(1)/in/ref.v --findings $(1)/in/findings.txt > $(1)/ref.log 2>&1 && \
+  { printf '%s\n' \
+      "input_paths: ['in/ref.v', 'in/net.v']" \
+      "verilog_design1_top: '$(TOP)'" \
+      "verilog_design2_top: '$(TOP)'" \
+      "liberty_files:"; \
+    printf "  - '%s'\n" $(SLOW_LIBS) $(MACRO_LIBS); \
+    printf '%s\n' \
+      "mode: strict" \
+      "registers: paired" \
+      "polarity: either" \
+      "controls: plain" \
+      "golden_x: free" \
+      "coarse_cells: true" \
+      "clock: ['pk_clk']" \
+      "hints: ['in/stages']" \
+      "budget_wall_s: $(EQUIV_WALL_S)" \
+      "threads: $(JOBS)" \
+      "report_json: 'report.json'"; \
+  } > $(1)/job.yaml && \
+  cd $(1) && { $(EQCHECK) --config job.yaml > equiv.log 2>&1; status=$$?; \
+    grep -o 'Verdict: .*' equiv.log | cut -c1-400; exit $$status; }
+
+EQUIV_WALL_S ?= 1800
+
+# ----------------------------------------------------------------------------
+# Place and route
+# ----------------------------------------------------------------------------
+# $(call pnr_run,DIR,NETLIST)
+# The stock OpenROAD-flow-scripts flow with laypnr as its OpenROAD, on the
+# synthesized netlist in place of the flow's own synthesis.
+pnr_run = mkdir -p $(1) && \
+  $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath syn/config.mk) \
+    OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+    SYNTH_NETLIST_FILES=$(abspath $(2)) \
+    WORK_HOME=$(abspath $(1)) \
+    NUM_CORES=$(JOBS)
