@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# ============================================================================
+# apply.sh : run one mutant of the table against its test
+# ============================================================================
+# Usage: dv/mutants/apply.sh ID
+#
+# Copies rtl/ to build/mutants/ID/, applies row ID of dv/mutants/mutants.tsv
+# to the copy, builds the testbench on it and runs the row's test. Prints
+# one line, "ID killed", "ID survived" or "ID error REASON", and exits 0, 1
+# or 3 accordingly. Only a failing test kills: a build error, a wall-clock
+# time-out or a line that no longer matches gives no verdict.
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+id=${1:-}
+timeout_s=${MUTANT_TIMEOUT:-600}
+
+if [ -z "$id" ]; then
+  echo "usage: dv/mutants/apply.sh ID" >&2
+  exit 2
+fi
+
+no_verdict() {
+  echo "$id error $1"
+  exit 3
+}
+
+# ----------------------------------------------------------------------------
+# Row
+# ----------------------------------------------------------------------------
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "apply.sh: no row $id in $table" >&2; exit 2; }
+IFS=$'\t' read -r _ _ file line old new test <<< "$row"
+[ -n "$test" ] || { echo "apply.sh: row $id names no test" >&2; exit 2; }
+
+# ----------------------------------------------------------------------------
+# Mutated copy
+# ----------------------------------------------------------------------------
+# The file list holds paths relative to itself, so the copy builds alone.
+work=build/mutants/$id
+rm -rf "$work"
+mkdir -p "$work"
+cp -R rtl "$work/rtl"
+target=$work/$file
+
+current=$(sed -n "${line}p" "$target" | sed -e 's/^ *//' -e 's/ *$//')
+[ "$current" = "$old" ] || no_verdict "line $file:$line no longer reads as the table's old text"
+
+indent=$(sed -n "${line}p" "$target" | sed -e 's/[^ ].*//')
+awk -v line="$line" -v text="$indent$new" 'NR == line { print text; next } { print }' \
+  "$target" > "$target.new"
+mv "$target.new" "$target"
+if cmp -s "$file" "$target"; then
+  no_verdict "the fault leaves $file unchanged"
+fi
+
+# ----------------------------------------------------------------------------
+# Build and run
+# ----------------------------------------------------------------------------
+dv_args=(DV_FILELIST="$work/rtl/pk_slice.f" DV_BUILD="$work/dv" DV_TESTS="$test"
+         DV_TIMEOUT="$timeout_s")
+
+if ! make -f dv/dv.mk --no-print-directory build "${dv_args[@]}" > "$work/build.log" 2>&1; then
+  no_verdict "build failed, see $work/build.log"
+fi
+make -f dv/dv.mk --no-print-directory run "${dv_args[@]}" > "$work/run.log" 2>&1 || true
+
+status=$(cat "$work/dv/results/$test.status" 2>/dev/null || echo missing)
+case $status in
+  fail)
+    echo "$id killed"
+    exit 0
+    ;;
+  pass)
+    echo "$id survived"
+    exit 1
+    ;;
+  timeout)
+    no_verdict "test $test ran past ${timeout_s} s"
+    ;;
+  *)
+    no_verdict "test $test left no result, see $work/run.log"
+    ;;
+esac

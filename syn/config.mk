@@ -1,0 +1,47 @@
+# ============================================================================
+# config.mk : layout settings for OpenROAD-flow-scripts on ASAP7
+# ============================================================================
+# Read by the flow's Makefile as DESIGN_CONFIG. Paths count from the
+# repository, found from this file's place.
+
+PK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME     = pk_slice
+export DESIGN_NICKNAME = pk_slice
+export PLATFORM        = asap7
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+# Taken from the slice's file list, so that list stays the only one.
+PK_FILELIST := $(PK_ROOT)/rtl/pk_slice.f
+PK_LIST     := $(shell sed -e 's|//.*||' $(PK_FILELIST))
+
+export VERILOG_FILES        = $(addprefix $(PK_ROOT)/rtl/,$(filter %.v,$(PK_LIST)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(PK_ROOT)/rtl/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(PK_LIST))))
+export VERILOG_DEFINES      = -D PK_ASAP7_MACROS
+export SDC_FILE             = $(PK_ROOT)/syn/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# Setup is signed off at the slow corner and hold at the fast one.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION       = 40
+export PLACE_DENSITY          = 0.60
+export ABC_CLOCK_PERIOD_IN_PS = 1875
