@@ -732,6 +732,10 @@ module pk_slice #(
           .eye_rd_data    (eye_rd_data)
       );
     end else begin : g_no_eye
+      // Scanner inputs have no reader in this build
+      wire unused_eye = ^{cfg_eye_lane, cfg_eye_lower, cfg_eye_bursts, reg_eye_rd,
+                          reg_eye_addr, seq_eye_start, eye_cmd_ready};
+
       assign eye_done        = 1'b0;
       assign eye_busy        = 1'b0;
       assign eye_cmd_valid   = 1'b0;
