@@ -213,3 +213,53 @@ WR, WRTR        0 to 15     One clock after the last ``afe_tx_sym`` word
 WR              16, 17      WCRC frame clock
 ==============  ==========  ============================================
 
+
+3.2 Lane codec
+--------------
+
+The table below gives the codec's latencies for dfi_wrdata_en in clock t and a
+framed burst in clock f.
+
+=================================  ===============================================
+Output                             Clock
+=================================  ===============================================
+cod_tx_valid, cod_tx_sym           t + 3
+Write CRC pushed into the queue    end of t + 3 (usable by a WCRC frame from t + 4)
+cod_ill_valid, cod_ill_cnt         f + 2 (DATA and WCRC frames)
+cod_crc_valid (main result)        f + 5 (DATA, WCRC, and a collision on TRAIN)
+dfi_rddata_valid, _err, dfi_rddata f + 5
+cod_wq_err                         one clock after the overflow or underflow
+=================================  ===============================================
+
+A collision (aln_tag_err with aln_rx_valid) pops the write-CRC queue head. On a
+TRAIN frame it is reported as the frame's own result (write 1, fail 2'b11). On
+a DATA frame the read result keeps its slot and the write failure follows in
+the first later clock that carries no other result (normally f + 6).
+
+Write-CRC queue
+---------------
+
+The queue holds 128 entries of two CRCs. An entry lives from t + 3 to its WCRC
+frame at f = t + PK_LAT_WR_AFE + 1 + WCRCL - RL + GATE, where WL and CMD_DELAY
+cancel. With WCRCL 8, GATE 63 and RL taken as 0, back-to-back writes keep at
+most 74 entries, rounded up to a power of two.
+
+Monitor timing
+--------------
+
+A report from the codec in clock c reaches the exact counters at c + 2, the lane
+windows and lane alarms at c + 4, and the slice window and slice alarm at c + 6.
+Buckets end every 2^BUCKET_LOG2 clocks on a free-running count from reset.
+seq_retrain_done in clock d clears every window, the slice adder and every
+alarm, and mon_retrain_req is low from clock d on. mon_all_clear rises after
+16 bucket boundaries with no alarm.
+
+3.3 Error monitor
+-----------------
+
+A report from the codec in clock c reaches the exact counters at c + 2, the lane
+windows and lane alarms at c + 4, and the slice window and slice alarm at c + 6.
+Buckets end every 2^BUCKET_LOG2 clocks on a free-running count from reset.
+seq_retrain_done in clock d clears every window, the slice adder and every
+alarm, and mon_retrain_req is low from clock d on. mon_all_clear rises after
+16 bucket boundaries with no alarm.
