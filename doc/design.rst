@@ -236,23 +236,10 @@ TRAIN frame it is reported as the frame's own result (write 1, fail 2'b11). On
 a DATA frame the read result keeps its slot and the write failure follows in
 the first later clock that carries no other result (normally f + 6).
 
-Write-CRC queue
----------------
-
 The queue holds 128 entries of two CRCs. An entry lives from t + 3 to its WCRC
 frame at f = t + PK_LAT_WR_AFE + 1 + WCRCL - RL + GATE, where WL and CMD_DELAY
 cancel. With WCRCL 8, GATE 63 and RL taken as 0, back-to-back writes keep at
 most 74 entries, rounded up to a power of two.
-
-Monitor timing
---------------
-
-A report from the codec in clock c reaches the exact counters at c + 2, the lane
-windows and lane alarms at c + 4, and the slice window and slice alarm at c + 6.
-Buckets end every 2^BUCKET_LOG2 clocks on a free-running count from reset.
-seq_retrain_done in clock d clears every window, the slice adder and every
-alarm, and mon_retrain_req is low from clock d on. mon_all_clear rises after
-16 bucket boundaries with no alarm.
 
 3.3 Error monitor
 -----------------
