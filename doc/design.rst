@@ -97,6 +97,13 @@ next 40 trits of the pattern engine's own TX generator, and the checker
 compares each RDTR burst on the DQ lanes with the matching sent burst, in
 order. The EDC lanes keep their PRBS.
 
+Two rules bind the engines that use the pattern engine. A mode is requested
+only when none of the engine's RDTR bursts is in flight, because the checker
+reloads its copy of a generator in the clock the seed MRW is taken. In LOOP
+mode no WRTR is issued while a LOOP RDTR is in flight, and an RDTR is issued
+only after the WRTR bursts it reads back have left the pins, because the sent
+queue is pushed at ``seq_txpat_req`` and popped at framing.
+
 2.5 Engine step control and probes
 ----------------------------------
 

@@ -388,7 +388,8 @@ Address    Contents
 2          WCRCL, write-CRC latency, 1 to 8 (default 4)
 3          Bit 0: RDTR returns the training FIFO on DQ lanes
 4 to 8     Fixed pattern, symbols 8(a-4) to 8(a-4)+7 of the 40, two bits
-           each, symbol 8(a-4) in bits [1:0]
+           each in the symbol code of section 3.1, symbol 8(a-4) in bits
+           [1:0]
 9          Aggressor PRBS seed
 16 to 33   Source of lane a-16: bits [1:0] source (0 own PRBS, 1 aggressor
            PRBS, 2 fixed pattern, 3 constant), bits [3:2] constant symbol code,
