@@ -3,103 +3,103 @@
 // ============================================================================
 
 module pk_eye (
-    input  wire           clk,
-    input  wire           rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Step control
-    input  wire           own,
-    input  wire           seq_start,
-    input  wire           seq_abort,
-    output reg            eye_done,
-    output wire           eye_busy,
+    input  wire own,
+    input  wire seq_start,
+    input  wire seq_abort,
+    output reg  eye_done,
+    output wire eye_busy,
 
     // Configuration
-    input  wire [3:0]     cfg_settle,
-    input  wire [4:0]     cfg_eye_lane,
-    input  wire           cfg_eye_lower,
-    input  wire [3:0]     cfg_eye_bursts,
+    input wire [3:0] cfg_settle,
+    input wire [4:0] cfg_eye_lane,
+    input wire       cfg_eye_lower,
+    input wire [3:0] cfg_eye_bursts,
 
     // Lane state and burst results
-    input  wire [17:0]    aln_busy,
-    input  wire           pat_mode_done,
-    input  wire           pat_res_valid,
-    input  wire [107:0]   pat_res_up_err,
-    input  wire [107:0]   pat_res_lo_err,
-    input  wire [233:0]   upd_live_rxph,
-    input  wire [125:0]   upd_live_thu,
-    input  wire [125:0]   upd_live_thl,
+    input wire [ 17:0] aln_busy,
+    input wire         pat_mode_done,
+    input wire         pat_res_valid,
+    input wire [107:0] pat_res_up_err,
+    input wire [107:0] pat_res_lo_err,
+    input wire [233:0] upd_live_rxph,
+    input wire [125:0] upd_live_thu,
+    input wire [125:0] upd_live_thl,
 
     // Commands and pattern mode
-    output wire           eye_cmd_valid,
-    output wire [2:0]     eye_cmd_op,
-    output wire [31:0]    eye_cmd_addr,
-    input  wire           eye_cmd_ready,
-    output wire           eye_pat_valid,
-    output wire [1:0]     eye_pat_mode,
+    output wire        eye_cmd_valid,
+    output wire [ 2:0] eye_cmd_op,
+    output wire [31:0] eye_cmd_addr,
+    input  wire        eye_cmd_ready,
+    output wire        eye_pat_valid,
+    output wire [ 1:0] eye_pat_mode,
 
     // Probes
-    output wire [233:0]   eye_prb_rxph,
-    output wire [17:0]    eye_prb_rxph_en,
-    output wire [125:0]   eye_prb_thu,
-    output wire [17:0]    eye_prb_thu_en,
-    output wire [125:0]   eye_prb_thl,
-    output wire [17:0]    eye_prb_thl_en,
+    output wire [233:0] eye_prb_rxph,
+    output wire [ 17:0] eye_prb_rxph_en,
+    output wire [125:0] eye_prb_thu,
+    output wire [ 17:0] eye_prb_thu_en,
+    output wire [125:0] eye_prb_thl,
+    output wire [ 17:0] eye_prb_thl_en,
 
     // Result RAM window
-    input  wire           reg_eye_rd,
-    input  wire [10:0]    reg_eye_addr,
-    output wire [31:0]    eye_rd_data
+    input  wire        reg_eye_rd,
+    input  wire [10:0] reg_eye_addr,
+    output wire [31:0] eye_rd_data
 );
 
-`include "pk_defs.vh"
+  `include "pk_defs.vh"
 
   localparam integer RXL = PK_RX_LANES;
 
   // Scan size: 64 phases around the live phase by 128 codes
-  localparam [31:0]  PHASES    = 64;
-  localparam [31:0]  HALF_SPAN = 32;
+  localparam [31:0] PHASES = 64;
+  localparam [31:0] HALF_SPAN = 32;
   localparam integer RAM_WORDS = 2048;
-  localparam integer RAM_W     = 32;
-  localparam [7:0]   CNT_MAX   = 8'd255;
+  localparam integer RAM_W = 32;
+  localparam [7:0] CNT_MAX = 8'd255;
 
   localparam [31:0] RXPH_MAX32 = PK_RXPH_MAX;
 
   // ==========================================================================
   // States
   // ==========================================================================
-  localparam [2:0] S_IDLE   = 3'd0;
-  localparam [2:0] S_MODE   = 3'd1;
-  localparam [2:0] S_SET    = 3'd2;
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_MODE = 3'd1;
+  localparam [2:0] S_SET = 3'd2;
   localparam [2:0] S_SETTLE = 3'd3;
-  localparam [2:0] S_ISSUE  = 3'd4;
-  localparam [2:0] S_WAIT   = 3'd5;
-  localparam [2:0] S_STORE  = 3'd6;
-  localparam [2:0] S_DONE   = 3'd7;
+  localparam [2:0] S_ISSUE = 3'd4;
+  localparam [2:0] S_WAIT = 3'd5;
+  localparam [2:0] S_STORE = 3'd6;
+  localparam [2:0] S_DONE = 3'd7;
 
-  reg  [2:0]  state_q;
-  reg  [4:0]  lane_q;
-  reg         lower_q;
-  reg  [3:0]  bursts_q;
-  reg  [12:0] base_q;
-  reg  [5:0]  phase_q;
-  reg  [6:0]  code_q;
-  reg  [3:0]  settle_q;
-  reg  [3:0]  issued_q;
-  reg  [3:0]  seen_q;
-  reg  [7:0]  count_q;
-  reg  [23:0] pack_q;
-  reg         prb_en_q;
-  reg  [12:0] prb_rxph_q;
-  reg  [6:0]  prb_code_q;
+  reg     [ 2:0] state_q;
+  reg     [ 4:0] lane_q;
+  reg            lower_q;
+  reg     [ 3:0] bursts_q;
+  reg     [12:0] base_q;
+  reg     [ 5:0] phase_q;
+  reg     [ 6:0] code_q;
+  reg     [ 3:0] settle_q;
+  reg     [ 3:0] issued_q;
+  reg     [ 3:0] seen_q;
+  reg     [ 7:0] count_q;
+  reg     [23:0] pack_q;
+  reg            prb_en_q;
+  reg     [12:0] prb_rxph_q;
+  reg     [ 6:0] prb_code_q;
 
   // ==========================================================================
   // Lane selection
   // ==========================================================================
-  reg [12:0] live_rxph_sel;
-  reg [5:0]  up_err_sel;
-  reg [5:0]  lo_err_sel;
-  reg        busy_sel;
-  integer    li;
+  reg     [12:0] live_rxph_sel;
+  reg     [ 5:0] up_err_sel;
+  reg     [ 5:0] lo_err_sel;
+  reg            busy_sel;
+  integer        li;
 
   always @(*) begin
     live_rxph_sel = PK_RXPH_RESET;
@@ -117,22 +117,22 @@ module pk_eye (
   end
 
   // Phase of the current point, saturated to the valid range
-  wire [13:0] phase_sum  = {1'b0, base_q} + {8'd0, phase_q};
-  wire [13:0] phase_off  = HALF_SPAN[13:0];
-  wire [13:0] phase_lo   = (phase_sum > phase_off) ? phase_sum - phase_off : 14'd0;
+  wire [13:0] phase_sum = {1'b0, base_q} + {8'd0, phase_q};
+  wire [13:0] phase_off = HALF_SPAN[13:0];
+  wire [13:0] phase_lo = (phase_sum > phase_off) ? phase_sum - phase_off : 14'd0;
   wire [12:0] point_rxph = (phase_lo > RXPH_MAX32[13:0]) ? RXPH_MAX32[12:0] : phase_lo[12:0];
 
-  wire [5:0]  burst_err  = lower_q ? lo_err_sel : up_err_sel;
-  wire [8:0]  count_sum  = {1'b0, count_q} + {3'd0, burst_err};
-  wire [7:0]  count_next = count_sum[8] ? CNT_MAX : count_sum[7:0];
+  wire [ 5:0] burst_err = lower_q ? lo_err_sel : up_err_sel;
+  wire [ 8:0] count_sum = {1'b0, count_q} + {3'd0, burst_err};
+  wire [ 7:0] count_next = count_sum[8] ? CNT_MAX : count_sum[7:0];
 
-  wire last_code  = (code_q == 7'd127);
-  wire last_phase = (phase_q == PHASES[5:0] - 6'd1);
+  wire        last_code = (code_q == 7'd127);
+  wire        last_phase = (phase_q == PHASES[5:0] - 6'd1);
 
   // ==========================================================================
   // Scan control
   // ==========================================================================
-  wire        ram_we   = (state_q == S_STORE) && (code_q[1:0] == 2'b11);
+  wire        ram_we = (state_q == S_STORE) && (code_q[1:0] == 2'b11);
   wire [10:0] ram_waddr = {phase_q, code_q[6:2]};
   wire [31:0] ram_wdata = {count_q, pack_q};
 
@@ -246,7 +246,7 @@ module pk_eye (
     end
   end
 
-  assign eye_busy = (state_q != S_IDLE);
+  assign eye_busy      = (state_q != S_IDLE);
 
   // ==========================================================================
   // Commands and pattern mode
@@ -279,7 +279,7 @@ module pk_eye (
   // ==========================================================================
   // The port is shared: the scan writes, and software reads only while no
   // scan runs (the register unit refuses reads during a scan).
-  wire        ram_ce   = ram_we | (reg_eye_rd & ~eye_busy);
+  wire        ram_ce = ram_we | (reg_eye_rd & ~eye_busy);
   wire [10:0] ram_addr = ram_we ? ram_waddr : reg_eye_addr;
 
   pk_ram_sp #(

@@ -6,260 +6,260 @@ module pk_reg #(
     parameter integer PK_EYESCAN_EN = 1,
     parameter integer PK_TRACKER_EN = 1
 ) (
-    input  wire           clk,
-    input  wire           rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // APB3
-    input  wire           psel,
-    input  wire           penable,
-    input  wire           pwrite,
-    input  wire [15:0]    paddr,
-    input  wire [31:0]    pwdata,
-    output wire [31:0]    prdata,
-    output wire           pready,
-    output wire           pslverr,
-    output wire           irq,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [15:0] paddr,
+    input  wire [31:0] pwdata,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
+    output wire        irq,
 
     // Configuration
-    output wire [3:0]     cfg_cmd_delay,
-    output wire [4:0]     cfg_rl,
-    output wire [3:0]     cfg_wl,
-    output wire [3:0]     cfg_wcrcl,
-    output wire [3:0]     cfg_settle,
-    output wire [15:0]    cfg_trefi,
-    output wire [15:0]    cfg_trfc,
-    output wire [15:0]    cfg_resp_timeout,
-    output wire [7:0]     cfg_win_deadline,
-    output wire [3:0]     cfg_ack_latency,
-    output wire [15:0]    cfg_backoff,
-    output wire [15:0]    cfg_min_interval,
-    output wire [3:0]     cfg_retrain_limit,
-    output wire [17:0]    cfg_term_en,
-    output wire [8:1]     cfg_step_en,
-    output wire [3:0]     cfg_restart_step,
-    output wire [3:0]     cfg_bursts_pp,
-    output wire [7:0]     cfg_pass_tol,
-    output wire [3:0]     cfg_retries,
-    output wire [7:0]     cfg_min_width,
-    output wire [6:0]     cfg_half_level,
-    output wire [9:0]     cfg_rd_span,
-    output wire [9:0]     cfg_wr_span,
-    output wire           cfg_agg_en,
-    output wire [17:0]    cfg_victim_mask,
-    output wire           cfg_trk_en,
-    output wire [2:0]     cfg_trk_hyst,
-    output wire [7:0]     cfg_trk_margin,
-    output wire [3:0]     cfg_trk_floor,
-    output wire [7:0]     cfg_trk_range,
-    output wire [7:0]     cfg_rb_margin,
-    output wire [3:0]     cfg_bucket_log2,
-    output wire           cfg_alarm_en,
-    output wire [15:0]    cfg_lane_alarm,
-    output wire [15:0]    cfg_slice_alarm,
-    output wire [4:0]     cfg_eye_lane,
-    output wire           cfg_eye_lower,
-    output wire [3:0]     cfg_eye_bursts,
+    output wire [ 3:0] cfg_cmd_delay,
+    output wire [ 4:0] cfg_rl,
+    output wire [ 3:0] cfg_wl,
+    output wire [ 3:0] cfg_wcrcl,
+    output wire [ 3:0] cfg_settle,
+    output wire [15:0] cfg_trefi,
+    output wire [15:0] cfg_trfc,
+    output wire [15:0] cfg_resp_timeout,
+    output wire [ 7:0] cfg_win_deadline,
+    output wire [ 3:0] cfg_ack_latency,
+    output wire [15:0] cfg_backoff,
+    output wire [15:0] cfg_min_interval,
+    output wire [ 3:0] cfg_retrain_limit,
+    output wire [17:0] cfg_term_en,
+    output wire [ 8:1] cfg_step_en,
+    output wire [ 3:0] cfg_restart_step,
+    output wire [ 3:0] cfg_bursts_pp,
+    output wire [ 7:0] cfg_pass_tol,
+    output wire [ 3:0] cfg_retries,
+    output wire [ 7:0] cfg_min_width,
+    output wire [ 6:0] cfg_half_level,
+    output wire [ 9:0] cfg_rd_span,
+    output wire [ 9:0] cfg_wr_span,
+    output wire        cfg_agg_en,
+    output wire [17:0] cfg_victim_mask,
+    output wire        cfg_trk_en,
+    output wire [ 2:0] cfg_trk_hyst,
+    output wire [ 7:0] cfg_trk_margin,
+    output wire [ 3:0] cfg_trk_floor,
+    output wire [ 7:0] cfg_trk_range,
+    output wire [ 7:0] cfg_rb_margin,
+    output wire [ 3:0] cfg_bucket_log2,
+    output wire        cfg_alarm_en,
+    output wire [15:0] cfg_lane_alarm,
+    output wire [15:0] cfg_slice_alarm,
+    output wire [ 4:0] cfg_eye_lane,
+    output wire        cfg_eye_lower,
+    output wire [ 3:0] cfg_eye_bursts,
 
     // Requests
-    output reg            reg_train_start,
-    output reg            reg_restore_start,
-    output reg            reg_update_req,
-    output reg            reg_eye_start,
-    output reg            reg_mon_clear,
+    output reg reg_train_start,
+    output reg reg_restore_start,
+    output reg reg_update_req,
+    output reg reg_eye_start,
+    output reg reg_mon_clear,
 
     // Overrides and restore values
-    output reg  [4:0]     reg_ov_lane,
-    output reg            reg_ov_we_rx,
-    output reg            reg_ov_we_tx,
-    output reg  [31:0]    reg_ov_data,
-    output wire [233:0]   reg_rs_rxph,
-    output wire [125:0]   reg_rs_thu,
-    output wire [125:0]   reg_rs_thl,
-    output wire [159:0]   reg_rs_txph,
-    output wire [5:0]     reg_rs_gate,
+    output reg  [  4:0] reg_ov_lane,
+    output reg          reg_ov_we_rx,
+    output reg          reg_ov_we_tx,
+    output reg  [ 31:0] reg_ov_data,
+    output wire [233:0] reg_rs_rxph,
+    output wire [125:0] reg_rs_thu,
+    output wire [125:0] reg_rs_thl,
+    output wire [159:0] reg_rs_txph,
+    output wire [  5:0] reg_rs_gate,
 
     // Eye RAM window
-    output wire           reg_eye_rd,
-    output wire [10:0]    reg_eye_addr,
-    input  wire [31:0]    eye_rd_data,
-    input  wire           eye_busy,
-    input  wire           eye_done,
+    output wire        reg_eye_rd,
+    output wire [10:0] reg_eye_addr,
+    input  wire [31:0] eye_rd_data,
+    input  wire        eye_busy,
+    input  wire        eye_done,
 
     // Status
-    input  wire           seq_init_complete,
-    input  wire           seq_train_active,
-    input  wire [3:0]     seq_step,
-    input  wire [17:0]    seq_lane_pass,
-    input  wire [17:0]    seq_lane_dead,
-    input  wire [71:0]    seq_fail_step,
-    input  wire [31:0]    seq_train_clocks,
-    input  wire [7:0]     seq_proto_evt,
-    input  wire           seq_done_evt,
-    input  wire           seq_dead_evt,
-    input  wire           aln_tag_err,
-    input  wire           cod_wq_err,
-    input  wire [5:0]     upd_gate,
-    input  wire [233:0]   upd_live_rxph,
-    input  wire [125:0]   upd_live_thu,
-    input  wire [125:0]   upd_live_thl,
-    input  wire [159:0]   upd_live_txph,
-    input  wire [233:0]   upd_shadow_rxph,
-    input  wire [125:0]   upd_shadow_thu,
-    input  wire [125:0]   upd_shadow_thl,
-    input  wire [159:0]   upd_shadow_txph,
-    input  wire [233:0]   upd_prev_rxph,
-    input  wire [125:0]   upd_prev_thu,
-    input  wire [125:0]   upd_prev_thl,
-    input  wire [159:0]   upd_prev_txph,
-    input  wire           upd_window_active,
-    input  wire [1:0]     upd_retrain_state,
-    input  wire [7:0]     upd_evt,
-    input  wire [125:0]   thr_off_up,
-    input  wire [125:0]   thr_off_lo,
-    input  wire [125:0]   thr_edge_up_lo,
-    input  wire [125:0]   thr_edge_up_hi,
-    input  wire [125:0]   thr_edge_lo_lo,
-    input  wire [125:0]   thr_edge_lo_hi,
-    input  wire [233:0]   tim_edge_rx_lo,
-    input  wire [233:0]   tim_edge_rx_hi,
-    input  wire [159:0]   tim_edge_tx_lo,
-    input  wire [159:0]   tim_edge_tx_hi,
-    input  wire [575:0]   mon_ill_total,
-    input  wire [31:0]    mon_crc_rd_total0,
-    input  wire [31:0]    mon_crc_rd_total1,
-    input  wire [31:0]    mon_crc_wr_total0,
-    input  wire [31:0]    mon_crc_wr_total1,
-    input  wire [287:0]   mon_win_lane,
-    input  wire [15:0]    mon_win_slice,
-    input  wire [18:0]    mon_alarm,
-    input  wire           mon_alarm_evt,
-    input  wire [17:0]    dft_clamp,
-    input  wire [17:0]    dft_limit,
-    input  wire           dft_clamp_evt,
-    input  wire           dft_limit_evt,
-    input  wire           dft_rollback_evt
+    input wire         seq_init_complete,
+    input wire         seq_train_active,
+    input wire [  3:0] seq_step,
+    input wire [ 17:0] seq_lane_pass,
+    input wire [ 17:0] seq_lane_dead,
+    input wire [ 71:0] seq_fail_step,
+    input wire [ 31:0] seq_train_clocks,
+    input wire [  7:0] seq_proto_evt,
+    input wire         seq_done_evt,
+    input wire         seq_dead_evt,
+    input wire         aln_tag_err,
+    input wire         cod_wq_err,
+    input wire [  5:0] upd_gate,
+    input wire [233:0] upd_live_rxph,
+    input wire [125:0] upd_live_thu,
+    input wire [125:0] upd_live_thl,
+    input wire [159:0] upd_live_txph,
+    input wire [233:0] upd_shadow_rxph,
+    input wire [125:0] upd_shadow_thu,
+    input wire [125:0] upd_shadow_thl,
+    input wire [159:0] upd_shadow_txph,
+    input wire [233:0] upd_prev_rxph,
+    input wire [125:0] upd_prev_thu,
+    input wire [125:0] upd_prev_thl,
+    input wire [159:0] upd_prev_txph,
+    input wire         upd_window_active,
+    input wire [  1:0] upd_retrain_state,
+    input wire [  7:0] upd_evt,
+    input wire [125:0] thr_off_up,
+    input wire [125:0] thr_off_lo,
+    input wire [125:0] thr_edge_up_lo,
+    input wire [125:0] thr_edge_up_hi,
+    input wire [125:0] thr_edge_lo_lo,
+    input wire [125:0] thr_edge_lo_hi,
+    input wire [233:0] tim_edge_rx_lo,
+    input wire [233:0] tim_edge_rx_hi,
+    input wire [159:0] tim_edge_tx_lo,
+    input wire [159:0] tim_edge_tx_hi,
+    input wire [575:0] mon_ill_total,
+    input wire [ 31:0] mon_crc_rd_total0,
+    input wire [ 31:0] mon_crc_rd_total1,
+    input wire [ 31:0] mon_crc_wr_total0,
+    input wire [ 31:0] mon_crc_wr_total1,
+    input wire [287:0] mon_win_lane,
+    input wire [ 15:0] mon_win_slice,
+    input wire [ 18:0] mon_alarm,
+    input wire         mon_alarm_evt,
+    input wire [ 17:0] dft_clamp,
+    input wire [ 17:0] dft_limit,
+    input wire         dft_clamp_evt,
+    input wire         dft_limit_evt,
+    input wire         dft_rollback_evt
 );
 
-`include "pk_defs.vh"
+  `include "pk_defs.vh"
 
   // ==========================================================================
   // Register map
   // ==========================================================================
-  localparam [15:0] A_ID           = 16'h0000;
-  localparam [15:0] A_CTRL         = 16'h0004;
-  localparam [15:0] A_TRAIN_CFG    = 16'h0008;
-  localparam [15:0] A_STATUS       = 16'h000C;
-  localparam [15:0] A_IRQ_STATUS   = 16'h0010;
-  localparam [15:0] A_IRQ_ENABLE   = 16'h0014;
-  localparam [15:0] A_LATENCY      = 16'h0018;
-  localparam [15:0] A_PROTO        = 16'h001C;
-  localparam [15:0] A_TIMING       = 16'h0020;
-  localparam [15:0] A_REFRESH      = 16'h0024;
-  localparam [15:0] A_PHYUPD       = 16'h0028;
-  localparam [15:0] A_PHYUPD_TIME  = 16'h002C;
-  localparam [15:0] A_TERM         = 16'h0030;
-  localparam [15:0] A_RETRAIN      = 16'h0034;
-  localparam [15:0] A_SWEEP        = 16'h0040;
-  localparam [15:0] A_SPAN         = 16'h0044;
-  localparam [15:0] A_PATTERN      = 16'h0048;
-  localparam [15:0] A_VICTIM       = 16'h004C;
+  localparam [15:0] A_ID = 16'h0000;
+  localparam [15:0] A_CTRL = 16'h0004;
+  localparam [15:0] A_TRAIN_CFG = 16'h0008;
+  localparam [15:0] A_STATUS = 16'h000C;
+  localparam [15:0] A_IRQ_STATUS = 16'h0010;
+  localparam [15:0] A_IRQ_ENABLE = 16'h0014;
+  localparam [15:0] A_LATENCY = 16'h0018;
+  localparam [15:0] A_PROTO = 16'h001C;
+  localparam [15:0] A_TIMING = 16'h0020;
+  localparam [15:0] A_REFRESH = 16'h0024;
+  localparam [15:0] A_PHYUPD = 16'h0028;
+  localparam [15:0] A_PHYUPD_TIME = 16'h002C;
+  localparam [15:0] A_TERM = 16'h0030;
+  localparam [15:0] A_RETRAIN = 16'h0034;
+  localparam [15:0] A_SWEEP = 16'h0040;
+  localparam [15:0] A_SPAN = 16'h0044;
+  localparam [15:0] A_PATTERN = 16'h0048;
+  localparam [15:0] A_VICTIM = 16'h004C;
   localparam [15:0] A_TRAIN_CLOCKS = 16'h0050;
   localparam [15:0] A_RESTORE_GATE = 16'h0054;
-  localparam [15:0] A_TRACK        = 16'h0060;
-  localparam [15:0] A_VERIFY       = 16'h0064;
-  localparam [15:0] A_MON_CFG      = 16'h0080;
-  localparam [15:0] A_LANE_ALARM   = 16'h0084;
-  localparam [15:0] A_SLICE_ALARM  = 16'h0088;
-  localparam [15:0] A_ALARMS       = 16'h008C;
+  localparam [15:0] A_TRACK = 16'h0060;
+  localparam [15:0] A_VERIFY = 16'h0064;
+  localparam [15:0] A_MON_CFG = 16'h0080;
+  localparam [15:0] A_LANE_ALARM = 16'h0084;
+  localparam [15:0] A_SLICE_ALARM = 16'h0088;
+  localparam [15:0] A_ALARMS = 16'h008C;
   localparam [15:0] A_SLICE_WINDOW = 16'h0090;
-  localparam [15:0] A_CRC_RD0      = 16'h0094;
-  localparam [15:0] A_CRC_RD1      = 16'h0098;
-  localparam [15:0] A_CRC_WR0      = 16'h009C;
-  localparam [15:0] A_CRC_WR1      = 16'h00A0;
-  localparam [15:0] A_EYE_CFG      = 16'h00C0;
-  localparam [15:0] A_LANE_PASS    = 16'h00E0;
-  localparam [15:0] A_LANE_DEAD    = 16'h00E4;
-  localparam [15:0] A_LANE_CLAMP   = 16'h00E8;
-  localparam [15:0] A_LANE_LIMIT   = 16'h00EC;
+  localparam [15:0] A_CRC_RD0 = 16'h0094;
+  localparam [15:0] A_CRC_RD1 = 16'h0098;
+  localparam [15:0] A_CRC_WR0 = 16'h009C;
+  localparam [15:0] A_CRC_WR1 = 16'h00A0;
+  localparam [15:0] A_EYE_CFG = 16'h00C0;
+  localparam [15:0] A_LANE_PASS = 16'h00E0;
+  localparam [15:0] A_LANE_DEAD = 16'h00E4;
+  localparam [15:0] A_LANE_CLAMP = 16'h00E8;
+  localparam [15:0] A_LANE_LIMIT = 16'h00EC;
 
   // Per-lane block, 0x100 + 0x40 * lane
-  localparam [5:0] L_LIVE_RX    = 6'h00;
-  localparam [5:0] L_LIVE_TX    = 6'h04;
-  localparam [5:0] L_SHADOW_RX  = 6'h08;
-  localparam [5:0] L_SHADOW_TX  = 6'h0C;
-  localparam [5:0] L_PREV_RX    = 6'h10;
-  localparam [5:0] L_PREV_TX    = 6'h14;
+  localparam [5:0] L_LIVE_RX = 6'h00;
+  localparam [5:0] L_LIVE_TX = 6'h04;
+  localparam [5:0] L_SHADOW_RX = 6'h08;
+  localparam [5:0] L_SHADOW_TX = 6'h0C;
+  localparam [5:0] L_PREV_RX = 6'h10;
+  localparam [5:0] L_PREV_TX = 6'h14;
   localparam [5:0] L_RESTORE_RX = 6'h18;
   localparam [5:0] L_RESTORE_TX = 6'h1C;
-  localparam [5:0] L_EDGE_RX    = 6'h20;
-  localparam [5:0] L_EDGE_THR   = 6'h24;
-  localparam [5:0] L_EDGE_TX    = 6'h28;
-  localparam [5:0] L_OFFSET     = 6'h2C;
-  localparam [5:0] L_LANE_STAT  = 6'h30;
-  localparam [5:0] L_ILLEGAL    = 6'h34;
-  localparam [5:0] L_WINDOW     = 6'h38;
+  localparam [5:0] L_EDGE_RX = 6'h20;
+  localparam [5:0] L_EDGE_THR = 6'h24;
+  localparam [5:0] L_EDGE_TX = 6'h28;
+  localparam [5:0] L_OFFSET = 6'h2C;
+  localparam [5:0] L_LANE_STAT = 6'h30;
+  localparam [5:0] L_ILLEGAL = 6'h34;
+  localparam [5:0] L_WINDOW = 6'h38;
 
-  localparam [4:0] LANE_BLOCK_FIRST = 5'd4;   // paddr[10:6] of lane 0
-  localparam [4:0] LANE_BLOCK_LAST  = 5'd21;  // paddr[10:6] of lane 17
+  localparam [4:0] LANE_BLOCK_FIRST = 5'd4;  // paddr[10:6] of lane 0
+  localparam [4:0] LANE_BLOCK_LAST = 5'd21;  // paddr[10:6] of lane 17
 
   localparam [31:0] ID_VALUE = 32'h504B_0100;
 
   // Reset values
-  localparam [31:0] RST_TRAIN_CFG   = 32'h0002_11FE;
-  localparam [31:0] RST_TIMING      = 32'h0404_2084;
-  localparam [31:0] RST_REFRESH     = 32'h00A0_0400;
-  localparam [31:0] RST_PHYUPD      = 32'h0440_0100;
+  localparam [31:0] RST_TRAIN_CFG = 32'h0002_11FE;
+  localparam [31:0] RST_TIMING = 32'h0404_2084;
+  localparam [31:0] RST_REFRESH = 32'h00A0_0400;
+  localparam [31:0] RST_PHYUPD = 32'h0440_0100;
   localparam [31:0] RST_PHYUPD_TIME = 32'h0400_0400;
-  localparam [31:0] RST_TERM        = 32'h0003_FFFF;
-  localparam [31:0] RST_RETRAIN     = 32'h0000_0003;
-  localparam [31:0] RST_SWEEP       = 32'h0180_8002;
-  localparam [31:0] RST_SPAN        = 32'h0080_0080;
-  localparam [31:0] RST_TRACK       = 32'h0020_2045;
-  localparam [31:0] RST_VERIFY      = 32'h0000_0002;
-  localparam [31:0] RST_MON_CFG     = 32'h0000_010A;
-  localparam [31:0] RST_LANE_ALARM  = 32'h0000_0040;
+  localparam [31:0] RST_TERM = 32'h0003_FFFF;
+  localparam [31:0] RST_RETRAIN = 32'h0000_0003;
+  localparam [31:0] RST_SWEEP = 32'h0180_8002;
+  localparam [31:0] RST_SPAN = 32'h0080_0080;
+  localparam [31:0] RST_TRACK = 32'h0020_2045;
+  localparam [31:0] RST_VERIFY = 32'h0000_0002;
+  localparam [31:0] RST_MON_CFG = 32'h0000_010A;
+  localparam [31:0] RST_LANE_ALARM = 32'h0000_0040;
   localparam [31:0] RST_SLICE_ALARM = 32'h0000_0100;
 
   // Writable bits of each RW register
-  localparam [31:0] M_TRAIN_CFG   = 32'h000F_F1FE;
-  localparam [31:0] M_TIMING      = 32'h0F0F_F1FF;
-  localparam [31:0] M_REFRESH     = 32'hFFFF_FFFF;
-  localparam [31:0] M_PHYUPD      = 32'h0FFF_FFFF;
+  localparam [31:0] M_TRAIN_CFG = 32'h000F_F1FE;
+  localparam [31:0] M_TIMING = 32'h0F0F_F1FF;
+  localparam [31:0] M_REFRESH = 32'hFFFF_FFFF;
+  localparam [31:0] M_PHYUPD = 32'h0FFF_FFFF;
   localparam [31:0] M_PHYUPD_TIME = 32'hFFFF_FFFF;
-  localparam [31:0] M_TERM        = 32'h0003_FFFF;
-  localparam [31:0] M_RETRAIN     = 32'h0000_000F;
-  localparam [31:0] M_SWEEP       = 32'h07FF_FFFF;
-  localparam [31:0] M_SPAN        = 32'h03FF_03FF;
-  localparam [31:0] M_PATTERN     = 32'h0000_0001;
-  localparam [31:0] M_VICTIM      = 32'h0003_FFFF;
-  localparam [31:0] M_GATE        = 32'h0000_003F;
-  localparam [31:0] M_TRACK       = 32'h00FF_FFFF;
-  localparam [31:0] M_VERIFY      = 32'h0000_00FF;
-  localparam [31:0] M_MON_CFG     = 32'h0000_010F;
+  localparam [31:0] M_TERM = 32'h0003_FFFF;
+  localparam [31:0] M_RETRAIN = 32'h0000_000F;
+  localparam [31:0] M_SWEEP = 32'h07FF_FFFF;
+  localparam [31:0] M_SPAN = 32'h03FF_03FF;
+  localparam [31:0] M_PATTERN = 32'h0000_0001;
+  localparam [31:0] M_VICTIM = 32'h0003_FFFF;
+  localparam [31:0] M_GATE = 32'h0000_003F;
+  localparam [31:0] M_TRACK = 32'h00FF_FFFF;
+  localparam [31:0] M_VERIFY = 32'h0000_00FF;
+  localparam [31:0] M_MON_CFG = 32'h0000_010F;
   localparam [31:0] M_ALARM_LEVEL = 32'h0000_FFFF;
-  localparam [31:0] M_EYE_CFG     = 32'h0000_F11F;
-  localparam [31:0] M_IRQ         = 32'h0000_07FF;
-  localparam [31:0] M_PROTO       = 32'h0000_001F;
-  localparam [31:0] M_RESTORE_RX  = 32'h7F7F_1FFF;
-  localparam [31:0] M_RESTORE_TX  = 32'h0000_03FF;
+  localparam [31:0] M_EYE_CFG = 32'h0000_F11F;
+  localparam [31:0] M_IRQ = 32'h0000_07FF;
+  localparam [31:0] M_PROTO = 32'h0000_001F;
+  localparam [31:0] M_RESTORE_RX = 32'h7F7F_1FFF;
+  localparam [31:0] M_RESTORE_TX = 32'h0000_03FF;
 
   // Interrupt causes
-  localparam integer IRQ_TRAIN_DONE   = 0;
-  localparam integer IRQ_DEAD_LANE    = 1;
-  localparam integer IRQ_PROTO        = 2;
-  localparam integer IRQ_UPD_TIMEOUT  = 3;
+  localparam integer IRQ_TRAIN_DONE = 0;
+  localparam integer IRQ_DEAD_LANE = 1;
+  localparam integer IRQ_PROTO = 2;
+  localparam integer IRQ_UPD_TIMEOUT = 3;
   localparam integer IRQ_UPD_DEADLINE = 4;
-  localparam integer IRQ_CLAMP        = 5;
-  localparam integer IRQ_LIMIT        = 6;
-  localparam integer IRQ_ALARM        = 7;
-  localparam integer IRQ_ESCALATION   = 8;
-  localparam integer IRQ_EYE_DONE     = 9;
-  localparam integer IRQ_ROLLBACK     = 10;
-  localparam integer IRQ_W            = 11;
+  localparam integer IRQ_CLAMP = 5;
+  localparam integer IRQ_LIMIT = 6;
+  localparam integer IRQ_ALARM = 7;
+  localparam integer IRQ_ESCALATION = 8;
+  localparam integer IRQ_EYE_DONE = 9;
+  localparam integer IRQ_ROLLBACK = 10;
+  localparam integer IRQ_W = 11;
 
   // Update controller events
-  localparam integer UEVT_TIMEOUT    = 0;
-  localparam integer UEVT_DEADLINE   = 1;
+  localparam integer UEVT_TIMEOUT = 0;
+  localparam integer UEVT_DEADLINE = 1;
   localparam integer UEVT_ACK_NO_REQ = 2;
   localparam integer UEVT_ESCALATION = 3;
 
@@ -269,16 +269,16 @@ module pk_reg #(
   localparam integer DQL = PK_DQ_LANES;
 
   localparam [31:0] DQL_LANES = PK_DQ_LANES;
-  localparam [31:0] WR_PATH   = PK_LAT_WR_AFE + 1;
+  localparam [31:0] WR_PATH = PK_LAT_WR_AFE + 1;
   localparam [31:0] RDOUT_LAT = PK_LAT_RDOUT;
 
   // ==========================================================================
   // APB phases
   // ==========================================================================
-  reg         ready_q;
-  wire        setup_ph  = psel & ~penable;
-  wire        access_ph = psel & penable & ready_q;
-  wire        wr_en     = access_ph & pwrite;
+  reg  ready_q;
+  wire setup_ph = psel & ~penable;
+  wire access_ph = psel & penable & ready_q;
+  wire wr_en = access_ph & pwrite;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,10 +295,10 @@ module pk_reg #(
   wire       in_lanes   = (paddr[15:11] == 5'd0) &&
                           (lane_block >= LANE_BLOCK_FIRST) &&
                           (lane_block <= LANE_BLOCK_LAST);
-  wire [4:0] lane_idx   = lane_block - LANE_BLOCK_FIRST;
-  wire [5:0] lane_off   = paddr[5:0];
-  wire       in_eye     = (paddr[15:13] == 3'b100) && (paddr[1:0] == 2'b00);
-  wire       is_tx_lane = (lane_idx < DQL_LANES[4:0]);
+  wire [4:0] lane_idx = lane_block - LANE_BLOCK_FIRST;
+  wire [5:0] lane_off = paddr[5:0];
+  wire in_eye = (paddr[15:13] == 3'b100) && (paddr[1:0] == 2'b00);
+  wire is_tx_lane = (lane_idx < DQL_LANES[4:0]);
 
   // ==========================================================================
   // Configuration registers
@@ -348,25 +348,25 @@ module pk_reg #(
       irq_enable_q   <= 32'd0;
     end else if (glb_wr) begin
       case (paddr)
-        A_TRAIN_CFG:    train_cfg_q    <= pwdata & M_TRAIN_CFG;
-        A_TIMING:       timing_q       <= pwdata & M_TIMING;
-        A_REFRESH:      refresh_q      <= pwdata & M_REFRESH;
-        A_PHYUPD:       phyupd_q       <= pwdata & M_PHYUPD;
-        A_PHYUPD_TIME:  phyupd_time_q  <= pwdata & M_PHYUPD_TIME;
-        A_TERM:         term_q         <= pwdata & M_TERM;
-        A_RETRAIN:      retrain_q      <= pwdata & M_RETRAIN;
-        A_SWEEP:        sweep_q        <= pwdata & M_SWEEP;
-        A_SPAN:         span_q         <= pwdata & M_SPAN;
-        A_PATTERN:      pattern_q      <= pwdata & M_PATTERN;
-        A_VICTIM:       victim_q       <= pwdata & M_VICTIM;
+        A_TRAIN_CFG:    train_cfg_q <= pwdata & M_TRAIN_CFG;
+        A_TIMING:       timing_q <= pwdata & M_TIMING;
+        A_REFRESH:      refresh_q <= pwdata & M_REFRESH;
+        A_PHYUPD:       phyupd_q <= pwdata & M_PHYUPD;
+        A_PHYUPD_TIME:  phyupd_time_q <= pwdata & M_PHYUPD_TIME;
+        A_TERM:         term_q <= pwdata & M_TERM;
+        A_RETRAIN:      retrain_q <= pwdata & M_RETRAIN;
+        A_SWEEP:        sweep_q <= pwdata & M_SWEEP;
+        A_SPAN:         span_q <= pwdata & M_SPAN;
+        A_PATTERN:      pattern_q <= pwdata & M_PATTERN;
+        A_VICTIM:       victim_q <= pwdata & M_VICTIM;
         A_RESTORE_GATE: restore_gate_q <= pwdata & M_GATE;
-        A_TRACK:        track_q        <= pwdata & M_TRACK;
-        A_VERIFY:       verify_q       <= pwdata & M_VERIFY;
-        A_MON_CFG:      mon_cfg_q      <= pwdata & M_MON_CFG;
-        A_LANE_ALARM:   lane_alarm_q   <= pwdata & M_ALARM_LEVEL;
-        A_SLICE_ALARM:  slice_alarm_q  <= pwdata & M_ALARM_LEVEL;
-        A_EYE_CFG:      eye_cfg_q      <= pwdata & M_EYE_CFG;
-        A_IRQ_ENABLE:   irq_enable_q   <= pwdata & M_IRQ;
+        A_TRACK:        track_q <= pwdata & M_TRACK;
+        A_VERIFY:       verify_q <= pwdata & M_VERIFY;
+        A_MON_CFG:      mon_cfg_q <= pwdata & M_MON_CFG;
+        A_LANE_ALARM:   lane_alarm_q <= pwdata & M_ALARM_LEVEL;
+        A_SLICE_ALARM:  slice_alarm_q <= pwdata & M_ALARM_LEVEL;
+        A_EYE_CFG:      eye_cfg_q <= pwdata & M_EYE_CFG;
+        A_IRQ_ENABLE:   irq_enable_q <= pwdata & M_IRQ;
         default:        ;
       endcase
     end
@@ -514,11 +514,11 @@ module pk_reg #(
   assign irq_evt[IRQ_EYE_DONE]     = eye_done;
   assign irq_evt[IRQ_ROLLBACK]     = dft_rollback_evt;
 
-  reg [IRQ_W-1:0]   irq_status_q;
+  reg [IRQ_W-1:0] irq_status_q;
   reg [PROTO_W-1:0] proto_q;
-  reg               irq_q;
+  reg irq_q;
 
-  wire [IRQ_W-1:0]   irq_clr   = (glb_wr && paddr == A_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
+  wire [IRQ_W-1:0] irq_clr = (glb_wr && paddr == A_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
   wire [PROTO_W-1:0] proto_clr = (glb_wr && paddr == A_PROTO) ? pwdata[PROTO_W-1:0] & M_PROTO[PROTO_W-1:0] : {PROTO_W{1'b0}};
 
   // An event in the clock of its clearing write leaves the bit set
@@ -539,10 +539,10 @@ module pk_reg #(
   // ==========================================================================
   // Published latencies
   // ==========================================================================
-  wire [5:0] wrlat_sum = {2'd0, cfg_cmd_delay} + {2'd0, cfg_wl};
-  wire [3:0] wrlat_dif = wrlat_sum[3:0] - WR_PATH[3:0];
-  wire [3:0] wrlat     = (wrlat_sum >= WR_PATH[5:0]) ? wrlat_dif : 4'd0;
-  wire [6:0] rdlat     = {3'd0, cfg_cmd_delay} + {1'b0, upd_gate} + RDOUT_LAT[6:0];
+  wire [ 5:0] wrlat_sum = {2'd0, cfg_cmd_delay} + {2'd0, cfg_wl};
+  wire [ 3:0] wrlat_dif = wrlat_sum[3:0] - WR_PATH[3:0];
+  wire [ 3:0] wrlat = (wrlat_sum >= WR_PATH[5:0]) ? wrlat_dif : 4'd0;
+  wire [ 6:0] rdlat = {3'd0, cfg_cmd_delay} + {1'b0, upd_gate} + RDOUT_LAT[6:0];
 
   // ==========================================================================
   // Read data
@@ -557,43 +557,52 @@ module pk_reg #(
   always @(*) begin
     glb_hit = 1'b1;
     case (paddr)
-      A_ID:           glb_rdata = ID_VALUE;
-      A_CTRL:         glb_rdata = 32'd0;
-      A_TRAIN_CFG:    glb_rdata = train_cfg_q;
-      A_STATUS:       glb_rdata = {20'd0, eye_busy, upd_retrain_state, upd_window_active,
-                                   seq_step, 2'd0, seq_train_active, seq_init_complete};
-      A_IRQ_STATUS:   glb_rdata = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
-      A_IRQ_ENABLE:   glb_rdata = irq_enable_q;
-      A_LATENCY:      glb_rdata = {9'd0, rdlat, 2'd0, upd_gate, 4'd0, wrlat};
-      A_PROTO:        glb_rdata = {{(32 - PROTO_W) {1'b0}}, proto_q};
-      A_TIMING:       glb_rdata = timing_q;
-      A_REFRESH:      glb_rdata = refresh_q;
-      A_PHYUPD:       glb_rdata = phyupd_q;
-      A_PHYUPD_TIME:  glb_rdata = phyupd_time_q;
-      A_TERM:         glb_rdata = term_q;
-      A_RETRAIN:      glb_rdata = retrain_q;
-      A_SWEEP:        glb_rdata = sweep_q;
-      A_SPAN:         glb_rdata = span_q;
-      A_PATTERN:      glb_rdata = pattern_q;
-      A_VICTIM:       glb_rdata = victim_q;
+      A_ID: glb_rdata = ID_VALUE;
+      A_CTRL: glb_rdata = 32'd0;
+      A_TRAIN_CFG: glb_rdata = train_cfg_q;
+      A_STATUS:
+      glb_rdata = {
+        20'd0,
+        eye_busy,
+        upd_retrain_state,
+        upd_window_active,
+        seq_step,
+        2'd0,
+        seq_train_active,
+        seq_init_complete
+      };
+      A_IRQ_STATUS: glb_rdata = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
+      A_IRQ_ENABLE: glb_rdata = irq_enable_q;
+      A_LATENCY: glb_rdata = {9'd0, rdlat, 2'd0, upd_gate, 4'd0, wrlat};
+      A_PROTO: glb_rdata = {{(32 - PROTO_W) {1'b0}}, proto_q};
+      A_TIMING: glb_rdata = timing_q;
+      A_REFRESH: glb_rdata = refresh_q;
+      A_PHYUPD: glb_rdata = phyupd_q;
+      A_PHYUPD_TIME: glb_rdata = phyupd_time_q;
+      A_TERM: glb_rdata = term_q;
+      A_RETRAIN: glb_rdata = retrain_q;
+      A_SWEEP: glb_rdata = sweep_q;
+      A_SPAN: glb_rdata = span_q;
+      A_PATTERN: glb_rdata = pattern_q;
+      A_VICTIM: glb_rdata = victim_q;
       A_TRAIN_CLOCKS: glb_rdata = seq_train_clocks;
       A_RESTORE_GATE: glb_rdata = restore_gate_q;
-      A_TRACK:        glb_rdata = track_q;
-      A_VERIFY:       glb_rdata = verify_q;
-      A_MON_CFG:      glb_rdata = mon_cfg_q;
-      A_LANE_ALARM:   glb_rdata = lane_alarm_q;
-      A_SLICE_ALARM:  glb_rdata = slice_alarm_q;
-      A_ALARMS:       glb_rdata = {13'd0, mon_alarm};
+      A_TRACK: glb_rdata = track_q;
+      A_VERIFY: glb_rdata = verify_q;
+      A_MON_CFG: glb_rdata = mon_cfg_q;
+      A_LANE_ALARM: glb_rdata = lane_alarm_q;
+      A_SLICE_ALARM: glb_rdata = slice_alarm_q;
+      A_ALARMS: glb_rdata = {13'd0, mon_alarm};
       A_SLICE_WINDOW: glb_rdata = {16'd0, mon_win_slice};
-      A_CRC_RD0:      glb_rdata = mon_crc_rd_total0;
-      A_CRC_RD1:      glb_rdata = mon_crc_rd_total1;
-      A_CRC_WR0:      glb_rdata = mon_crc_wr_total0;
-      A_CRC_WR1:      glb_rdata = mon_crc_wr_total1;
-      A_EYE_CFG:      glb_rdata = eye_cfg_q;
-      A_LANE_PASS:    glb_rdata = {14'd0, seq_lane_pass};
-      A_LANE_DEAD:    glb_rdata = {14'd0, seq_lane_dead};
-      A_LANE_CLAMP:   glb_rdata = {14'd0, dft_clamp};
-      A_LANE_LIMIT:   glb_rdata = {14'd0, dft_limit};
+      A_CRC_RD0: glb_rdata = mon_crc_rd_total0;
+      A_CRC_RD1: glb_rdata = mon_crc_rd_total1;
+      A_CRC_WR0: glb_rdata = mon_crc_wr_total0;
+      A_CRC_WR1: glb_rdata = mon_crc_wr_total1;
+      A_EYE_CFG: glb_rdata = eye_cfg_q;
+      A_LANE_PASS: glb_rdata = {14'd0, seq_lane_pass};
+      A_LANE_DEAD: glb_rdata = {14'd0, seq_lane_dead};
+      A_LANE_CLAMP: glb_rdata = {14'd0, dft_clamp};
+      A_LANE_LIMIT: glb_rdata = {14'd0, dft_limit};
       default: begin
         glb_rdata = 32'd0;
         glb_hit   = 1'b0;
@@ -603,15 +612,15 @@ module pk_reg #(
 
   // Lane fields, selected by lane first and offset second
   reg [12:0] sel_live_rxph, sel_shadow_rxph, sel_prev_rxph, sel_edge_rx_lo, sel_edge_rx_hi;
-  reg [6:0]  sel_live_thu, sel_shadow_thu, sel_prev_thu, sel_off_up;
-  reg [6:0]  sel_live_thl, sel_shadow_thl, sel_prev_thl, sel_off_lo;
-  reg [6:0]  sel_edge_up_lo, sel_edge_up_hi, sel_edge_lo_lo, sel_edge_lo_hi;
-  reg [9:0]  sel_live_txph, sel_shadow_txph, sel_prev_txph, sel_edge_tx_lo, sel_edge_tx_hi;
+  reg [6:0] sel_live_thu, sel_shadow_thu, sel_prev_thu, sel_off_up;
+  reg [6:0] sel_live_thl, sel_shadow_thl, sel_prev_thl, sel_off_lo;
+  reg [6:0] sel_edge_up_lo, sel_edge_up_hi, sel_edge_lo_lo, sel_edge_lo_hi;
+  reg [9:0] sel_live_txph, sel_shadow_txph, sel_prev_txph, sel_edge_tx_lo, sel_edge_tx_hi;
   reg [31:0] sel_restore_rx, sel_restore_tx, sel_illegal;
   reg [15:0] sel_window;
-  reg [3:0]  sel_fail_step;
-  reg        sel_pass, sel_dead, sel_clamp, sel_limit, sel_alarm;
-  integer    li;
+  reg [ 3:0] sel_fail_step;
+  reg sel_pass, sel_dead, sel_clamp, sel_limit, sel_alarm;
+  integer li;
 
   always @(*) begin
     sel_live_rxph   = 13'd0;
@@ -691,23 +700,25 @@ module pk_reg #(
   always @(*) begin
     ln_hit = 1'b1;
     case (lane_off)
-      L_LIVE_RX:    ln_rdata = {1'b0, sel_live_thl, 1'b0, sel_live_thu, 3'd0, sel_live_rxph};
-      L_LIVE_TX:    ln_rdata = {22'd0, sel_live_txph};
-      L_SHADOW_RX:  ln_rdata = {1'b0, sel_shadow_thl, 1'b0, sel_shadow_thu, 3'd0, sel_shadow_rxph};
-      L_SHADOW_TX:  ln_rdata = {22'd0, sel_shadow_txph};
-      L_PREV_RX:    ln_rdata = {1'b0, sel_prev_thl, 1'b0, sel_prev_thu, 3'd0, sel_prev_rxph};
-      L_PREV_TX:    ln_rdata = {22'd0, sel_prev_txph};
+      L_LIVE_RX: ln_rdata = {1'b0, sel_live_thl, 1'b0, sel_live_thu, 3'd0, sel_live_rxph};
+      L_LIVE_TX: ln_rdata = {22'd0, sel_live_txph};
+      L_SHADOW_RX: ln_rdata = {1'b0, sel_shadow_thl, 1'b0, sel_shadow_thu, 3'd0, sel_shadow_rxph};
+      L_SHADOW_TX: ln_rdata = {22'd0, sel_shadow_txph};
+      L_PREV_RX: ln_rdata = {1'b0, sel_prev_thl, 1'b0, sel_prev_thu, 3'd0, sel_prev_rxph};
+      L_PREV_TX: ln_rdata = {22'd0, sel_prev_txph};
       L_RESTORE_RX: ln_rdata = sel_restore_rx;
       L_RESTORE_TX: ln_rdata = sel_restore_tx;
-      L_EDGE_RX:    ln_rdata = {3'd0, sel_edge_rx_hi, 3'd0, sel_edge_rx_lo};
-      L_EDGE_THR:   ln_rdata = {1'b0, sel_edge_lo_hi, 1'b0, sel_edge_lo_lo,
-                                1'b0, sel_edge_up_hi, 1'b0, sel_edge_up_lo};
-      L_EDGE_TX:    ln_rdata = {6'd0, sel_edge_tx_hi, 6'd0, sel_edge_tx_lo};
-      L_OFFSET:     ln_rdata = {17'd0, sel_off_lo, 1'b0, sel_off_up};
-      L_LANE_STAT:  ln_rdata = {21'd0, sel_alarm, sel_limit, sel_clamp, sel_fail_step,
-                                2'd0, sel_dead, sel_pass};
-      L_ILLEGAL:    ln_rdata = sel_illegal;
-      L_WINDOW:     ln_rdata = {16'd0, sel_window};
+      L_EDGE_RX: ln_rdata = {3'd0, sel_edge_rx_hi, 3'd0, sel_edge_rx_lo};
+      L_EDGE_THR:
+      ln_rdata = {
+        1'b0, sel_edge_lo_hi, 1'b0, sel_edge_lo_lo, 1'b0, sel_edge_up_hi, 1'b0, sel_edge_up_lo
+      };
+      L_EDGE_TX: ln_rdata = {6'd0, sel_edge_tx_hi, 6'd0, sel_edge_tx_lo};
+      L_OFFSET: ln_rdata = {17'd0, sel_off_lo, 1'b0, sel_off_up};
+      L_LANE_STAT:
+      ln_rdata = {21'd0, sel_alarm, sel_limit, sel_clamp, sel_fail_step, 2'd0, sel_dead, sel_pass};
+      L_ILLEGAL: ln_rdata = sel_illegal;
+      L_WINDOW: ln_rdata = {16'd0, sel_window};
       default: begin
         ln_rdata = 32'd0;
         ln_hit   = 1'b0;
@@ -716,13 +727,13 @@ module pk_reg #(
   end
 
   // Setup-phase capture
-  reg [31:0] rdata_q;
-  reg        err_q;
-  reg        eye_sel_q;
+  reg  [31:0] rdata_q;
+  reg         err_q;
+  reg         eye_sel_q;
 
-  wire eye_en   = (PK_EYESCAN_EN != 0);
-  wire eye_ok   = in_eye & eye_en & ~eye_busy;
-  wire addr_hit = in_lanes ? ln_hit : (in_eye ? eye_ok : glb_hit);
+  wire        eye_en = (PK_EYESCAN_EN != 0);
+  wire        eye_ok = in_eye & eye_en & ~eye_busy;
+  wire        addr_hit = in_lanes ? ln_hit : (in_eye ? eye_ok : glb_hit);
 
   assign reg_eye_rd   = setup_ph & ~pwrite & eye_ok;
   assign reg_eye_addr = paddr[12:2];

@@ -6,60 +6,60 @@ module pk_slice #(
     parameter integer PK_EYESCAN_EN = 1,
     parameter integer PK_TRACKER_EN = 1
 ) (
-    input  wire           pk_clk,
-    input  wire           pk_rst_n,
+    input wire pk_clk,
+    input wire pk_rst_n,
 
     // DFI command
-    input  wire           dfi_cmd_valid,
-    input  wire [2:0]     dfi_cmd_op,
-    input  wire [31:0]    dfi_cmd_addr,
+    input wire        dfi_cmd_valid,
+    input wire [ 2:0] dfi_cmd_op,
+    input wire [31:0] dfi_cmd_addr,
 
     // DFI write and read data
-    input  wire           dfi_wrdata_en,
-    input  wire [959:0]   dfi_wrdata,
-    input  wire           dfi_rddata_en,
-    output wire           dfi_rddata_valid,
-    output wire [959:0]   dfi_rddata,
-    output wire           dfi_rddata_err,
+    input  wire         dfi_wrdata_en,
+    input  wire [959:0] dfi_wrdata,
+    input  wire         dfi_rddata_en,
+    output wire         dfi_rddata_valid,
+    output wire [959:0] dfi_rddata,
+    output wire         dfi_rddata_err,
 
     // DFI update and init
-    output wire           dfi_phyupd_req,
-    output wire [1:0]     dfi_phyupd_type,
-    input  wire           dfi_phyupd_ack,
-    output wire           dfi_init_complete,
+    output wire       dfi_phyupd_req,
+    output wire [1:0] dfi_phyupd_type,
+    input  wire       dfi_phyupd_ack,
+    output wire       dfi_init_complete,
 
     // DRAM command port
-    output wire           dram_cmd_valid,
-    output wire [2:0]     dram_cmd_op,
-    output wire [31:0]    dram_cmd_addr,
+    output wire        dram_cmd_valid,
+    output wire [ 2:0] dram_cmd_op,
+    output wire [31:0] dram_cmd_addr,
 
     // AFE symbols
-    input  wire [1439:0]  afe_rx_sym,
-    output wire [1279:0]  afe_tx_sym,
-    output wire           afe_tx_en,
+    input  wire [1439:0] afe_rx_sym,
+    output wire [1279:0] afe_tx_sym,
+    output wire          afe_tx_en,
 
     // AFE control
-    output wire [107:0]   afe_rx_pi,
-    output wire [95:0]    afe_tx_pi,
-    output wire [125:0]   afe_thr_upper,
-    output wire [125:0]   afe_thr_lower,
-    output wire [17:0]    afe_term_en,
+    output wire [107:0] afe_rx_pi,
+    output wire [ 95:0] afe_tx_pi,
+    output wire [125:0] afe_thr_upper,
+    output wire [125:0] afe_thr_lower,
+    output wire [ 17:0] afe_term_en,
 
     // APB3
-    input  wire           psel,
-    input  wire           penable,
-    input  wire           pwrite,
-    input  wire [15:0]    paddr,
-    input  wire [31:0]    pwdata,
-    output wire [31:0]    prdata,
-    output wire           pready,
-    output wire           pslverr,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [15:0] paddr,
+    input  wire [31:0] pwdata,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
 
     // Interrupt
-    output wire           irq
+    output wire irq
 );
 
-`include "pk_defs.vh"
+  `include "pk_defs.vh"
 
   localparam integer RXL = PK_RX_LANES;
   localparam integer DQL = PK_DQ_LANES;
@@ -80,198 +80,198 @@ module pk_slice #(
   // ==========================================================================
 
   // Configuration from the registers
-  wire [3:0]            cfg_cmd_delay;
-  wire [4:0]            cfg_rl;
-  wire [3:0]            cfg_wl;
-  wire [3:0]            cfg_wcrcl;
-  wire [3:0]            cfg_settle;
-  wire [15:0]           cfg_trefi;
-  wire [15:0]           cfg_trfc;
-  wire [15:0]           cfg_resp_timeout;
-  wire [7:0]            cfg_win_deadline;
-  wire [3:0]            cfg_ack_latency;
-  wire [15:0]           cfg_backoff;
-  wire [15:0]           cfg_min_interval;
-  wire [3:0]            cfg_retrain_limit;
-  wire [8:1]            cfg_step_en;
-  wire [3:0]            cfg_restart_step;
-  wire [3:0]            cfg_bursts_pp;
-  wire [7:0]            cfg_pass_tol;
-  wire [3:0]            cfg_retries;
-  wire [7:0]            cfg_min_width;
-  wire [6:0]            cfg_half_level;
-  wire [9:0]            cfg_rd_span;
-  wire [9:0]            cfg_wr_span;
-  wire                  cfg_agg_en;
-  wire [RXL-1:0]        cfg_victim_mask;
-  wire                  cfg_trk_en;
-  wire [2:0]            cfg_trk_hyst;
-  wire [7:0]            cfg_trk_margin;
-  wire [3:0]            cfg_trk_floor;
-  wire [7:0]            cfg_trk_range;
-  wire [7:0]            cfg_rb_margin;
-  wire [3:0]            cfg_bucket_log2;
-  wire                  cfg_alarm_en;
-  wire [15:0]           cfg_lane_alarm;
-  wire [15:0]           cfg_slice_alarm;
-  wire [4:0]            cfg_eye_lane;
-  wire                  cfg_eye_lower;
-  wire [3:0]            cfg_eye_bursts;
+  wire [       3:0] cfg_cmd_delay;
+  wire [       4:0] cfg_rl;
+  wire [       3:0] cfg_wl;
+  wire [       3:0] cfg_wcrcl;
+  wire [       3:0] cfg_settle;
+  wire [      15:0] cfg_trefi;
+  wire [      15:0] cfg_trfc;
+  wire [      15:0] cfg_resp_timeout;
+  wire [       7:0] cfg_win_deadline;
+  wire [       3:0] cfg_ack_latency;
+  wire [      15:0] cfg_backoff;
+  wire [      15:0] cfg_min_interval;
+  wire [       3:0] cfg_retrain_limit;
+  wire [       8:1] cfg_step_en;
+  wire [       3:0] cfg_restart_step;
+  wire [       3:0] cfg_bursts_pp;
+  wire [       7:0] cfg_pass_tol;
+  wire [       3:0] cfg_retries;
+  wire [       7:0] cfg_min_width;
+  wire [       6:0] cfg_half_level;
+  wire [       9:0] cfg_rd_span;
+  wire [       9:0] cfg_wr_span;
+  wire              cfg_agg_en;
+  wire [   RXL-1:0] cfg_victim_mask;
+  wire              cfg_trk_en;
+  wire [       2:0] cfg_trk_hyst;
+  wire [       7:0] cfg_trk_margin;
+  wire [       3:0] cfg_trk_floor;
+  wire [       7:0] cfg_trk_range;
+  wire [       7:0] cfg_rb_margin;
+  wire [       3:0] cfg_bucket_log2;
+  wire              cfg_alarm_en;
+  wire [      15:0] cfg_lane_alarm;
+  wire [      15:0] cfg_slice_alarm;
+  wire [       4:0] cfg_eye_lane;
+  wire              cfg_eye_lower;
+  wire [       3:0] cfg_eye_bursts;
 
   // Software requests, one-clock pulses
-  wire                  reg_train_start;
-  wire                  reg_restore_start;
-  wire                  reg_update_req;
-  wire                  reg_eye_start;
-  wire                  reg_mon_clear;
+  wire              reg_train_start;
+  wire              reg_restore_start;
+  wire              reg_update_req;
+  wire              reg_eye_start;
+  wire              reg_mon_clear;
 
   // Software overrides and restore values
-  wire [4:0]            reg_ov_lane;
-  wire                  reg_ov_we_rx;
-  wire                  reg_ov_we_tx;
-  wire [31:0]           reg_ov_data;
-  wire [RXL*13-1:0]     reg_rs_rxph;
-  wire [RXL*7-1:0]      reg_rs_thu;
-  wire [RXL*7-1:0]      reg_rs_thl;
-  wire [DQL*10-1:0]     reg_rs_txph;
-  wire [5:0]            reg_rs_gate;
+  wire [       4:0] reg_ov_lane;
+  wire              reg_ov_we_rx;
+  wire              reg_ov_we_tx;
+  wire [      31:0] reg_ov_data;
+  wire [RXL*13-1:0] reg_rs_rxph;
+  wire [ RXL*7-1:0] reg_rs_thu;
+  wire [ RXL*7-1:0] reg_rs_thl;
+  wire [DQL*10-1:0] reg_rs_txph;
+  wire [       5:0] reg_rs_gate;
 
   // Eye RAM window
-  wire                  reg_eye_rd;
-  wire [10:0]           reg_eye_addr;
-  wire [31:0]           eye_rd_data;
+  wire              reg_eye_rd;
+  wire [      10:0] reg_eye_addr;
+  wire [      31:0] eye_rd_data;
 
   // Command path
-  wire                  seq_iss_valid;
-  wire [2:0]            seq_iss_op;
-  wire                  seq_txpat_req;
-  wire [2:0]            seq_owner;
-  wire                  seq_init_complete;
-  wire                  seq_train_active;
-  wire                  seq_retrain_done;
-  wire [3:0]            seq_step;
-  wire [RXL-1:0]        seq_lanes;
-  wire                  seq_abort;
-  wire                  seq_thr_start;
-  wire                  seq_tim_start;
-  wire                  seq_eye_start;
-  wire                  seq_gap_start;
-  wire                  seq_gap_active;
-  wire [15:0]           seq_gap_left;
-  wire [RXL-1:0]        seq_lane_pass;
-  wire [RXL-1:0]        seq_lane_dead;
-  wire [RXL*4-1:0]      seq_fail_step;
-  wire [31:0]           seq_train_clocks;
-  wire [7:0]            seq_proto_evt;
-  wire                  seq_done_evt;
-  wire                  seq_dead_evt;
+  wire              seq_iss_valid;
+  wire [       2:0] seq_iss_op;
+  wire              seq_txpat_req;
+  wire [       2:0] seq_owner;
+  wire              seq_init_complete;
+  wire              seq_train_active;
+  wire              seq_retrain_done;
+  wire [       3:0] seq_step;
+  wire [   RXL-1:0] seq_lanes;
+  wire              seq_abort;
+  wire              seq_thr_start;
+  wire              seq_tim_start;
+  wire              seq_eye_start;
+  wire              seq_gap_start;
+  wire              seq_gap_active;
+  wire [      15:0] seq_gap_left;
+  wire [   RXL-1:0] seq_lane_pass;
+  wire [   RXL-1:0] seq_lane_dead;
+  wire [ RXL*4-1:0] seq_fail_step;
+  wire [      31:0] seq_train_clocks;
+  wire [       7:0] seq_proto_evt;
+  wire              seq_done_evt;
+  wire              seq_dead_evt;
 
   // Codec
-  wire                  cod_tx_valid;
-  wire [DQL*80-1:0]     cod_tx_sym;
-  wire                  cod_ill_valid;
-  wire [RXL*5-1:0]      cod_ill_cnt;
-  wire                  cod_crc_valid;
-  wire                  cod_crc_write;
-  wire [1:0]            cod_crc_fail;
-  wire                  cod_wq_err;
+  wire              cod_tx_valid;
+  wire [DQL*80-1:0] cod_tx_sym;
+  wire              cod_ill_valid;
+  wire [ RXL*5-1:0] cod_ill_cnt;
+  wire              cod_crc_valid;
+  wire              cod_crc_write;
+  wire [       1:0] cod_crc_fail;
+  wire              cod_wq_err;
 
   // Alignment
-  wire                  aln_rx_valid;
-  wire [1:0]            aln_rx_tag;
-  wire [RXL*80-1:0]     aln_rx_sym;
-  wire [RXL*80-1:0]     aln_raw_sym;
-  wire [RXL-1:0]        aln_busy;
-  wire                  aln_tag_err;
+  wire              aln_rx_valid;
+  wire [       1:0] aln_rx_tag;
+  wire [RXL*80-1:0] aln_rx_sym;
+  wire [RXL*80-1:0] aln_raw_sym;
+  wire [   RXL-1:0] aln_busy;
+  wire              aln_tag_err;
 
   // Pattern engine
-  wire                  pat_tx_valid;
-  wire [DQL*80-1:0]     pat_tx_sym;
-  wire                  pat_cmd_valid;
-  wire [2:0]            pat_cmd_op;
-  wire [31:0]           pat_cmd_addr;
-  wire                  pat_cmd_ready;
-  wire                  pat_mode_done;
-  wire                  pat_res_valid;
-  wire [RXL*6-1:0]      pat_res_sym_err;
-  wire [RXL*6-1:0]      pat_res_up_err;
-  wire [RXL*6-1:0]      pat_res_lo_err;
+  wire              pat_tx_valid;
+  wire [DQL*80-1:0] pat_tx_sym;
+  wire              pat_cmd_valid;
+  wire [       2:0] pat_cmd_op;
+  wire [      31:0] pat_cmd_addr;
+  wire              pat_cmd_ready;
+  wire              pat_mode_done;
+  wire              pat_res_valid;
+  wire [ RXL*6-1:0] pat_res_sym_err;
+  wire [ RXL*6-1:0] pat_res_up_err;
+  wire [ RXL*6-1:0] pat_res_lo_err;
 
   // Engine buses: commands, pattern mode, probes, training load, step
-  wire                  thr_cmd_valid, tim_cmd_valid, eye_cmd_valid, dft_cmd_valid;
-  wire [2:0]            thr_cmd_op, tim_cmd_op, eye_cmd_op, dft_cmd_op;
-  wire [31:0]           thr_cmd_addr, tim_cmd_addr, eye_cmd_addr, dft_cmd_addr;
-  wire                  thr_cmd_ready, tim_cmd_ready, eye_cmd_ready, dft_cmd_ready;
-  wire                  thr_pat_valid, tim_pat_valid, eye_pat_valid, dft_pat_valid;
-  wire [1:0]            thr_pat_mode, tim_pat_mode, eye_pat_mode, dft_pat_mode;
+  wire thr_cmd_valid, tim_cmd_valid, eye_cmd_valid, dft_cmd_valid;
+  wire [2:0] thr_cmd_op, tim_cmd_op, eye_cmd_op, dft_cmd_op;
+  wire [31:0] thr_cmd_addr, tim_cmd_addr, eye_cmd_addr, dft_cmd_addr;
+  wire thr_cmd_ready, tim_cmd_ready, eye_cmd_ready, dft_cmd_ready;
+  wire thr_pat_valid, tim_pat_valid, eye_pat_valid, dft_pat_valid;
+  wire [1:0] thr_pat_mode, tim_pat_mode, eye_pat_mode, dft_pat_mode;
 
-  wire [RXL*13-1:0]     thr_prb_rxph, tim_prb_rxph, eye_prb_rxph, dft_prb_rxph;
-  wire [RXL-1:0]        thr_prb_rxph_en, tim_prb_rxph_en, eye_prb_rxph_en, dft_prb_rxph_en;
-  wire [RXL*7-1:0]      thr_prb_thu, tim_prb_thu, eye_prb_thu, dft_prb_thu;
-  wire [RXL-1:0]        thr_prb_thu_en, tim_prb_thu_en, eye_prb_thu_en, dft_prb_thu_en;
-  wire [RXL*7-1:0]      thr_prb_thl, tim_prb_thl, eye_prb_thl, dft_prb_thl;
-  wire [RXL-1:0]        thr_prb_thl_en, tim_prb_thl_en, eye_prb_thl_en, dft_prb_thl_en;
-  wire [DQL*10-1:0]     thr_prb_txph, tim_prb_txph, dft_prb_txph;
-  wire [DQL-1:0]        thr_prb_txph_en, tim_prb_txph_en, dft_prb_txph_en;
-  wire [5:0]            tim_prb_gate;
-  wire                  tim_prb_gate_en;
-  wire                  thr_ld, tim_ld;
-  wire                  thr_term_force;
+  wire [RXL*13-1:0] thr_prb_rxph, tim_prb_rxph, eye_prb_rxph, dft_prb_rxph;
+  wire [RXL-1:0] thr_prb_rxph_en, tim_prb_rxph_en, eye_prb_rxph_en, dft_prb_rxph_en;
+  wire [RXL*7-1:0] thr_prb_thu, tim_prb_thu, eye_prb_thu, dft_prb_thu;
+  wire [RXL-1:0] thr_prb_thu_en, tim_prb_thu_en, eye_prb_thu_en, dft_prb_thu_en;
+  wire [RXL*7-1:0] thr_prb_thl, tim_prb_thl, eye_prb_thl, dft_prb_thl;
+  wire [RXL-1:0] thr_prb_thl_en, tim_prb_thl_en, eye_prb_thl_en, dft_prb_thl_en;
+  wire [DQL*10-1:0] thr_prb_txph, tim_prb_txph, dft_prb_txph;
+  wire [DQL-1:0] thr_prb_txph_en, tim_prb_txph_en, dft_prb_txph_en;
+  wire [5:0] tim_prb_gate;
+  wire       tim_prb_gate_en;
+  wire thr_ld, tim_ld;
+  wire thr_term_force;
 
-  wire                  thr_done, tim_done, eye_done;
-  wire [RXL-1:0]        thr_pass, tim_pass;
+  wire thr_done, tim_done, eye_done;
+  wire [RXL-1:0] thr_pass, tim_pass;
 
   // Training results
-  wire [RXL*7-1:0]      thr_off_up, thr_off_lo;
-  wire [RXL*7-1:0]      thr_edge_up_lo, thr_edge_up_hi;
-  wire [RXL*7-1:0]      thr_edge_lo_lo, thr_edge_lo_hi;
-  wire [RXL*13-1:0]     tim_edge_rx_lo, tim_edge_rx_hi;
-  wire [DQL*10-1:0]     tim_edge_tx_lo, tim_edge_tx_hi;
+  wire [RXL*7-1:0] thr_off_up, thr_off_lo;
+  wire [RXL*7-1:0] thr_edge_up_lo, thr_edge_up_hi;
+  wire [RXL*7-1:0] thr_edge_lo_lo, thr_edge_lo_hi;
+  wire [RXL*13-1:0] tim_edge_rx_lo, tim_edge_rx_hi;
+  wire [DQL*10-1:0] tim_edge_tx_lo, tim_edge_tx_hi;
 
   // Drift tracker
-  wire                  dft_gap_done;
-  wire [RXL-1:0]        dft_sh_we_rxph, dft_sh_we_thu, dft_sh_we_thl;
-  wire [DQL-1:0]        dft_sh_we_txph;
-  wire [RXL*13-1:0]     dft_sh_rxph;
-  wire [RXL*7-1:0]      dft_sh_thu, dft_sh_thl;
-  wire [DQL*10-1:0]     dft_sh_txph;
-  wire [RXL-1:0]        dft_rollback;
-  wire [RXL-1:0]        dft_clamp, dft_limit;
-  wire                  dft_clamp_evt, dft_limit_evt, dft_rollback_evt;
+  wire dft_gap_done;
+  wire [RXL-1:0] dft_sh_we_rxph, dft_sh_we_thu, dft_sh_we_thl;
+  wire [   DQL-1:0] dft_sh_we_txph;
+  wire [RXL*13-1:0] dft_sh_rxph;
+  wire [RXL*7-1:0] dft_sh_thu, dft_sh_thl;
+  wire [DQL*10-1:0] dft_sh_txph;
+  wire [   RXL-1:0] dft_rollback;
+  wire [RXL-1:0] dft_clamp, dft_limit;
+  wire dft_clamp_evt, dft_limit_evt, dft_rollback_evt;
 
   // Settings store and update controller
-  wire [RXL*7-1:0]      upd_rx_pos;
-  wire [DQL*4-1:0]      upd_tx_dly;
-  wire [5:0]            upd_gate;
-  wire [RXL*13-1:0]     upd_live_rxph, upd_shadow_rxph, upd_prev_rxph;
-  wire [RXL*7-1:0]      upd_live_thu, upd_shadow_thu, upd_prev_thu;
-  wire [RXL*7-1:0]      upd_live_thl, upd_shadow_thl, upd_prev_thl;
-  wire [DQL*10-1:0]     upd_live_txph, upd_shadow_txph, upd_prev_txph;
-  wire                  upd_bus_own;
-  wire                  upd_retrain_go;
-  wire                  upd_scan_go;
-  wire                  upd_trk_hold;
-  wire                  upd_swap_evt;
-  wire                  upd_window_active;
-  wire [1:0]            upd_retrain_state;
-  wire [7:0]            upd_evt;
+  wire [RXL*7-1:0] upd_rx_pos;
+  wire [DQL*4-1:0] upd_tx_dly;
+  wire [      5:0] upd_gate;
+  wire [RXL*13-1:0] upd_live_rxph, upd_shadow_rxph, upd_prev_rxph;
+  wire [RXL*7-1:0] upd_live_thu, upd_shadow_thu, upd_prev_thu;
+  wire [RXL*7-1:0] upd_live_thl, upd_shadow_thl, upd_prev_thl;
+  wire [DQL*10-1:0] upd_live_txph, upd_shadow_txph, upd_prev_txph;
+  wire              upd_bus_own;
+  wire              upd_retrain_go;
+  wire              upd_scan_go;
+  wire              upd_trk_hold;
+  wire              upd_swap_evt;
+  wire              upd_window_active;
+  wire [       1:0] upd_retrain_state;
+  wire [       7:0] upd_evt;
 
   // Error monitor
-  wire [RXL*32-1:0]     mon_ill_total;
-  wire [31:0]           mon_crc_rd_total0, mon_crc_rd_total1;
-  wire [31:0]           mon_crc_wr_total0, mon_crc_wr_total1;
-  wire [RXL*16-1:0]     mon_win_lane;
-  wire [15:0]           mon_win_slice;
-  wire [RXL:0]          mon_alarm;
-  wire                  mon_retrain_req;
-  wire                  mon_all_clear;
-  wire                  mon_alarm_evt;
+  wire [RXL*32-1:0] mon_ill_total;
+  wire [31:0] mon_crc_rd_total0, mon_crc_rd_total1;
+  wire [31:0] mon_crc_wr_total0, mon_crc_wr_total1;
+  wire [RXL*16-1:0] mon_win_lane;
+  wire [      15:0] mon_win_slice;
+  wire [     RXL:0] mon_alarm;
+  wire              mon_retrain_req;
+  wire              mon_all_clear;
+  wire              mon_alarm_evt;
 
   // Eye scanner status
-  wire                  eye_busy;
+  wire              eye_busy;
 
   // Termination from the registers
-  wire [RXL-1:0]        afe_term_en_cfg;
+  wire [   RXL-1:0] afe_term_en_cfg;
 
   // ==========================================================================
   // Registers
@@ -791,74 +791,74 @@ module pk_slice #(
   generate
     if (PK_TRACKER_EN != 0) begin : g_dft
       pk_dft u_dft (
-          .clk            (pk_clk),
-          .rst_n          (rst_n),
-          .own            (seq_owner == PK_OWN_DFT),
-          .seq_gap_start  (seq_gap_start),
-          .seq_gap_active (seq_gap_active),
-          .seq_gap_left   (seq_gap_left),
-          .seq_abort      (seq_abort),
-          .seq_lane_dead  (seq_lane_dead),
-          .dft_gap_done   (dft_gap_done),
-          .cfg_trk_en     (cfg_trk_en),
-          .cfg_settle     (cfg_settle),
-          .cfg_trk_hyst   (cfg_trk_hyst),
-          .cfg_trk_margin (cfg_trk_margin),
-          .cfg_trk_floor  (cfg_trk_floor),
-          .cfg_trk_range  (cfg_trk_range),
-          .cfg_rb_margin  (cfg_rb_margin),
-          .cfg_pass_tol   (cfg_pass_tol),
-          .aln_busy       (aln_busy),
-          .pat_mode_done  (pat_mode_done),
-          .pat_res_valid  (pat_res_valid),
-          .pat_res_sym_err(pat_res_sym_err),
-          .pat_res_up_err (pat_res_up_err),
-          .pat_res_lo_err (pat_res_lo_err),
-          .upd_trk_hold   (upd_trk_hold),
-          .upd_swap_evt   (upd_swap_evt),
-          .upd_live_rxph  (upd_live_rxph),
-          .upd_live_thu   (upd_live_thu),
-          .upd_live_thl   (upd_live_thl),
-          .upd_live_txph  (upd_live_txph),
-          .upd_prev_rxph  (upd_prev_rxph),
-          .upd_prev_thu   (upd_prev_thu),
-          .upd_prev_thl   (upd_prev_thl),
-          .upd_prev_txph  (upd_prev_txph),
-          .thr_edge_up_lo (thr_edge_up_lo),
-          .thr_edge_up_hi (thr_edge_up_hi),
-          .thr_edge_lo_lo (thr_edge_lo_lo),
-          .thr_edge_lo_hi (thr_edge_lo_hi),
-          .tim_edge_rx_lo (tim_edge_rx_lo),
-          .tim_edge_rx_hi (tim_edge_rx_hi),
-          .tim_edge_tx_lo (tim_edge_tx_lo),
-          .tim_edge_tx_hi (tim_edge_tx_hi),
-          .dft_cmd_valid  (dft_cmd_valid),
-          .dft_cmd_op     (dft_cmd_op),
-          .dft_cmd_addr   (dft_cmd_addr),
-          .dft_cmd_ready  (dft_cmd_ready),
-          .dft_pat_valid  (dft_pat_valid),
-          .dft_pat_mode   (dft_pat_mode),
-          .dft_prb_rxph   (dft_prb_rxph),
-          .dft_prb_rxph_en(dft_prb_rxph_en),
-          .dft_prb_thu    (dft_prb_thu),
-          .dft_prb_thu_en (dft_prb_thu_en),
-          .dft_prb_thl    (dft_prb_thl),
-          .dft_prb_thl_en (dft_prb_thl_en),
-          .dft_prb_txph   (dft_prb_txph),
-          .dft_prb_txph_en(dft_prb_txph_en),
-          .dft_sh_we_rxph (dft_sh_we_rxph),
-          .dft_sh_we_thu  (dft_sh_we_thu),
-          .dft_sh_we_thl  (dft_sh_we_thl),
-          .dft_sh_we_txph (dft_sh_we_txph),
-          .dft_sh_rxph    (dft_sh_rxph),
-          .dft_sh_thu     (dft_sh_thu),
-          .dft_sh_thl     (dft_sh_thl),
-          .dft_sh_txph    (dft_sh_txph),
-          .dft_rollback   (dft_rollback),
-          .dft_clamp      (dft_clamp),
-          .dft_limit      (dft_limit),
-          .dft_clamp_evt  (dft_clamp_evt),
-          .dft_limit_evt  (dft_limit_evt),
+          .clk             (pk_clk),
+          .rst_n           (rst_n),
+          .own             (seq_owner == PK_OWN_DFT),
+          .seq_gap_start   (seq_gap_start),
+          .seq_gap_active  (seq_gap_active),
+          .seq_gap_left    (seq_gap_left),
+          .seq_abort       (seq_abort),
+          .seq_lane_dead   (seq_lane_dead),
+          .dft_gap_done    (dft_gap_done),
+          .cfg_trk_en      (cfg_trk_en),
+          .cfg_settle      (cfg_settle),
+          .cfg_trk_hyst    (cfg_trk_hyst),
+          .cfg_trk_margin  (cfg_trk_margin),
+          .cfg_trk_floor   (cfg_trk_floor),
+          .cfg_trk_range   (cfg_trk_range),
+          .cfg_rb_margin   (cfg_rb_margin),
+          .cfg_pass_tol    (cfg_pass_tol),
+          .aln_busy        (aln_busy),
+          .pat_mode_done   (pat_mode_done),
+          .pat_res_valid   (pat_res_valid),
+          .pat_res_sym_err (pat_res_sym_err),
+          .pat_res_up_err  (pat_res_up_err),
+          .pat_res_lo_err  (pat_res_lo_err),
+          .upd_trk_hold    (upd_trk_hold),
+          .upd_swap_evt    (upd_swap_evt),
+          .upd_live_rxph   (upd_live_rxph),
+          .upd_live_thu    (upd_live_thu),
+          .upd_live_thl    (upd_live_thl),
+          .upd_live_txph   (upd_live_txph),
+          .upd_prev_rxph   (upd_prev_rxph),
+          .upd_prev_thu    (upd_prev_thu),
+          .upd_prev_thl    (upd_prev_thl),
+          .upd_prev_txph   (upd_prev_txph),
+          .thr_edge_up_lo  (thr_edge_up_lo),
+          .thr_edge_up_hi  (thr_edge_up_hi),
+          .thr_edge_lo_lo  (thr_edge_lo_lo),
+          .thr_edge_lo_hi  (thr_edge_lo_hi),
+          .tim_edge_rx_lo  (tim_edge_rx_lo),
+          .tim_edge_rx_hi  (tim_edge_rx_hi),
+          .tim_edge_tx_lo  (tim_edge_tx_lo),
+          .tim_edge_tx_hi  (tim_edge_tx_hi),
+          .dft_cmd_valid   (dft_cmd_valid),
+          .dft_cmd_op      (dft_cmd_op),
+          .dft_cmd_addr    (dft_cmd_addr),
+          .dft_cmd_ready   (dft_cmd_ready),
+          .dft_pat_valid   (dft_pat_valid),
+          .dft_pat_mode    (dft_pat_mode),
+          .dft_prb_rxph    (dft_prb_rxph),
+          .dft_prb_rxph_en (dft_prb_rxph_en),
+          .dft_prb_thu     (dft_prb_thu),
+          .dft_prb_thu_en  (dft_prb_thu_en),
+          .dft_prb_thl     (dft_prb_thl),
+          .dft_prb_thl_en  (dft_prb_thl_en),
+          .dft_prb_txph    (dft_prb_txph),
+          .dft_prb_txph_en (dft_prb_txph_en),
+          .dft_sh_we_rxph  (dft_sh_we_rxph),
+          .dft_sh_we_thu   (dft_sh_we_thu),
+          .dft_sh_we_thl   (dft_sh_we_thl),
+          .dft_sh_we_txph  (dft_sh_we_txph),
+          .dft_sh_rxph     (dft_sh_rxph),
+          .dft_sh_thu      (dft_sh_thu),
+          .dft_sh_thl      (dft_sh_thl),
+          .dft_sh_txph     (dft_sh_txph),
+          .dft_rollback    (dft_rollback),
+          .dft_clamp       (dft_clamp),
+          .dft_limit       (dft_limit),
+          .dft_clamp_evt   (dft_clamp_evt),
+          .dft_limit_evt   (dft_limit_evt),
           .dft_rollback_evt(dft_rollback_evt)
       );
     end else begin : g_no_dft

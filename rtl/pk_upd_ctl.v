@@ -75,37 +75,37 @@ module pk_upd_ctl (
   localparam integer EV_ESCALATE = 3;
   localparam integer EV_SWAP = 4;
 
-  reg  [ ST_W-1:0] state_q;
-  reg  [CNT_W-1:0] count_q;
-  reg  [CNT_W-1:0] interval_q;
-  reg  [      3:0] since_fall_q;
-  reg  [      3:0] ack_low_q;
-  reg              tail_q;
-  reg              backoff_q;
-  reg              retrain_need_q;
-  reg              scan_need_q;
-  reg              update_need_q;
-  reg              alarm_q;
-  reg              alarm_cause_q;
-  reg              run_counted_q;
-  reg  [      3:0] retrain_count_q;
-  reg              esc_stop_q;
-  reg              verify_due_q;
-  reg              verify_armed_q;
-  reg              gap_q;
+  reg [ST_W-1:0] state_q;
+  reg [CNT_W-1:0] count_q;
+  reg [CNT_W-1:0] interval_q;
+  reg [3:0] since_fall_q;
+  reg [3:0] ack_low_q;
+  reg tail_q;
+  reg backoff_q;
+  reg retrain_need_q;
+  reg scan_need_q;
+  reg update_need_q;
+  reg alarm_q;
+  reg alarm_cause_q;
+  reg run_counted_q;
+  reg [3:0] retrain_count_q;
+  reg esc_stop_q;
+  reg verify_due_q;
+  reg verify_armed_q;
+  reg gap_q;
 
-  wire             ack = dfi_phyupd_ack;
+  wire ack = dfi_phyupd_ack;
   // The busy bits rise the clock after a command's issue clock, so a burst
   // command issued in this clock also blocks the swap.
   wire             iss_burst = seq_iss_valid && ((seq_iss_op == PK_OP_RD) ||
                                                  (seq_iss_op == PK_OP_RDTR) ||
                                                  (seq_iss_op == PK_OP_WR) ||
                                                  (seq_iss_op == PK_OP_WRTR));
-  wire             lanes_idle = (aln_busy == 18'd0) && !iss_burst;
-  wire             type_track = dfi_phyupd_type == PK_UPD_TRACK;
-  wire             type_retrain = dfi_phyupd_type == PK_UPD_RETRAIN;
-  wire             granted = (state_q == ST_WIN) || (state_q == ST_HOLD) || (state_q == ST_RUN);
-  wire             retrain_running = (state_q == ST_RUN) && type_retrain;
+  wire lanes_idle = (aln_busy == 18'd0) && !iss_burst;
+  wire type_track = dfi_phyupd_type == PK_UPD_TRACK;
+  wire type_retrain = dfi_phyupd_type == PK_UPD_RETRAIN;
+  wire granted = (state_q == ST_WIN) || (state_q == ST_HOLD) || (state_q == ST_RUN);
+  wire retrain_running = (state_q == ST_RUN) && type_retrain;
 
   // ==========================================================================
   // Limits
