@@ -365,20 +365,24 @@ WR       Symbol *j* is sampled at 40(c+WL) + 8.5 + j on every DQ lane. The
          40(c+WL+WCRCL).
 WRTR     As WR, the 40 sampled symbols of every DQ lane are pushed into the
          training FIFO. No CRC is returned.
-REF      The array is busy until clock c+tRFC. RD and WR are illegal then;
-         MRW, RDTR and WRTR are served.
+REF      The array is busy until clock c+tRFC. RD, WR and REF are illegal
+         then; MRW, RDTR and WRTR are served.
 =======  ====================================================================
 
-When no burst is driven, the DRAM leaves every lane at the middle level. The
-DRAM decodes an illegal received pair as value 0 before it computes a write
+When no burst is driven, the DRAM drives no lane, so a lane sits at the middle
+level through its termination (section 7.2). When a write CRC word and a read
+burst fall on the EDC lanes in one interval, the DRAM drives the read burst.
+The DRAM decodes an illegal received pair as value 0 before it computes a write
 CRC or stores the data. From its first command on, the DRAM requires a REF at
 least every 2 x tREFI clocks.
 
 6.3 Mode registers
 ------------------
 
-The DRAM's mode registers are listed in the table below. Unlisted addresses
-are ignored.
+The DRAM's mode registers are listed in the table below. Every register
+powers up as zero except the three latencies, which power up at their
+defaults. Unlisted addresses are ignored, and an RL, WL or WCRCL outside its
+range is refused and the old value kept.
 
 =========  =======================================================================
 Address    Contents
@@ -408,8 +412,12 @@ for s(i), a field value of 3 being read as 0. The m-th RDTR after the load
 returns s(8+40m+j) as symbol *j*. Trit 0, 1 and 2 are levels -1, 0 and +1. Every
 generator advances 40 trits on every RDTR whatever its lane's source.
 
+A fixed-pattern or constant symbol of code 2'b10 is driven as the middle
+level, and the invert bit negates every source but the FIFO.
+
 In FIFO mode (MR3 bit 0) an RDTR pops the oldest entry of the 8-entry training
-FIFO onto the DQ lanes and the EDC lanes return their pattern source. An empty
+FIFO onto the DQ lanes and the EDC lanes return their pattern source. A WRTR
+entry can be popped from the clock after its last symbol is sampled. An empty
 FIFO returns the middle level. A WRTR into a full FIFO is dropped.
 
 7 AFE Interface
@@ -434,6 +442,7 @@ interval floor(*n*/40)) is taken at *n* + PI/64 UI, where PI is the lane's
 A DAC code *k* sets its slicer at (k - 64) LSB. The nominal levels -1, 0 and
 +1 are at -48, 0 and +48 LSB, so the nominal thresholds are codes 88 and 40.
 With its termination enabled and no driver, a lane sits at the middle level.
+With its termination disabled and no driver, its samples are random.
 
 After a change of a lane's RX PI code or of either threshold code, that lane's
 samples are not valid for SETTLE clocks (TIMING register, default 4). After a
