@@ -1,0 +1,227 @@
+// ============================================================================
+// pk_seq_cmd.v : command arbitration, delay line and refresh timers
+// ============================================================================
+
+module pk_seq_cmd (
+    input wire clk,
+    input wire rst_n,
+
+    // Controller
+    input wire        dfi_cmd_valid,
+    input wire [ 2:0] dfi_cmd_op,
+    input wire [31:0] dfi_cmd_addr,
+    input wire        dfi_rddata_en,
+    input wire        dfi_wrdata_en,
+
+    // Configuration
+    input wire [ 3:0] cfg_cmd_delay,
+    input wire [ 3:0] cfg_wl,
+    input wire [15:0] cfg_trefi,
+    input wire [15:0] cfg_trfc,
+
+    // Ownership and refresh enable from the sequencer
+    input wire slice_own,
+    input wire ref_en,
+
+    // Pattern-register MRW
+    input  wire        pat_cmd_valid,
+    input  wire [ 2:0] pat_cmd_op,
+    input  wire [31:0] pat_cmd_addr,
+    output wire        pat_cmd_ready,
+
+    // Sequencer MRW
+    input  wire        mrw_valid,
+    input  wire [31:0] mrw_addr,
+    output wire        mrw_ready,
+
+    // Owner engine, already selected
+    input  wire        eng_valid,
+    input  wire [ 2:0] eng_op,
+    input  wire [31:0] eng_addr,
+    output wire        eng_ready,
+
+    // Issue clock
+    output wire       iss_valid,
+    output wire [2:0] iss_op,
+    output wire       ctrl_cmd,
+
+    // DRAM port
+    output reg        dram_cmd_valid,
+    output reg [ 2:0] dram_cmd_op,
+    output reg [31:0] dram_cmd_addr,
+
+    // Write-training data request
+    output reg txpat_req,
+
+    // Refresh status
+    output reg ref_due,
+    output reg own_ref_clear,
+
+    // Controller rule events, registered
+    output reg evt_rddata,
+    output reg evt_wrdata
+);
+
+  `include "pk_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam integer DELAY_MAX = 8;
+  localparam integer LINE_LEN = DELAY_MAX - 1;
+  localparam integer CMD_W = 1 + PK_OP_W + PK_ADDR_W;
+  // Sized for a command delay of 8 and WL 15, so every tap is in range
+  localparam integer TXPAT_LEN = 18;
+  localparam integer WRLAT_LEN = 17;
+  localparam integer TIMER_W = 16;
+  localparam integer TAP_W = 5;
+
+  localparam [TIMER_W-1:0] TIMER_MAX = {TIMER_W{1'b1}};
+  localparam [TIMER_W-1:0] TIMER_ONE = {{(TIMER_W - 1) {1'b0}}, 1'b1};
+
+  // ==========================================================================
+  // Head of the command path
+  // ==========================================================================
+  wire ctrl_op_live = (dfi_cmd_op != PK_OP_NOP) && (dfi_cmd_op != 3'd7);
+
+  assign ctrl_cmd = dfi_cmd_valid && ctrl_op_live;
+  wire slice_ref = ref_due && ref_en && slice_own && !ctrl_cmd;
+
+  wire take_pat = pat_cmd_valid && slice_own && !ctrl_cmd && !slice_ref;
+  wire take_mrw = mrw_valid && slice_own && !ctrl_cmd && !slice_ref && !pat_cmd_valid;
+  wire take_eng = eng_valid && slice_own && !ctrl_cmd && !slice_ref && !pat_cmd_valid && !mrw_valid;
+
+  assign pat_cmd_ready = take_pat;
+  assign mrw_ready = take_mrw;
+  assign eng_ready = take_eng;
+
+  assign iss_valid = ctrl_cmd || slice_ref || take_pat || take_mrw || take_eng;
+
+  assign iss_op = ctrl_cmd  ? dfi_cmd_op :
+                  slice_ref ? PK_OP_REF :
+                  take_pat  ? pat_cmd_op :
+                  take_mrw  ? PK_OP_MRW :
+                  take_eng  ? eng_op : PK_OP_NOP;
+
+  wire [PK_ADDR_W-1:0] iss_addr = ctrl_cmd  ? dfi_cmd_addr :
+                    slice_ref ? {PK_ADDR_W{1'b0}} :
+                    take_pat  ? pat_cmd_addr :
+                    take_mrw  ? mrw_addr :
+                    take_eng  ? eng_addr : {PK_ADDR_W{1'b0}};
+
+  // ==========================================================================
+  // Command delay line
+  // ==========================================================================
+  // Entry k of the line holds the command issued k + 1 clocks ago. The
+  // output register takes tap CMD_DELAY - 1, where tap 0 is the head itself.
+  wire [3:0] delay_eff = (cfg_cmd_delay == 4'd0) ? 4'd1 :
+                         (cfg_cmd_delay > DELAY_MAX[3:0]) ? DELAY_MAX[3:0] : cfg_cmd_delay;
+
+  wire [CMD_W-1:0] head = {iss_valid, iss_op, iss_addr};
+
+  reg [CMD_W*LINE_LEN-1:0] line_q;
+  wire [CMD_W*DELAY_MAX-1:0] taps = {line_q, head};
+  wire [2:0] tap_sel = delay_eff[2:0] - 3'd1;
+  wire [CMD_W-1:0] tap = taps[tap_sel*CMD_W+:CMD_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_q         <= {CMD_W * LINE_LEN{1'b0}};
+      dram_cmd_valid <= 1'b0;
+      dram_cmd_op    <= PK_OP_NOP;
+      dram_cmd_addr  <= {PK_ADDR_W{1'b0}};
+    end else begin
+      line_q         <= {line_q[CMD_W*(LINE_LEN-1)-1:0], head};
+      dram_cmd_valid <= tap[CMD_W-1];
+      dram_cmd_op    <= tap[PK_ADDR_W+:PK_OP_W];
+      dram_cmd_addr  <= tap[PK_ADDR_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // WRTR data request and controller write latency
+  // ==========================================================================
+  // Both lines hold flags of commands issued k + 1 clocks ago in bit k. The
+  // WRTR request is registered, so its tap is one entry earlier. A request
+  // due less than a clock after its WRTR belongs to an unsupported negative
+  // write latency and never fires.
+  wire [     TAP_W-1:0] lat_sum = {1'b0, delay_eff} + {1'b0, cfg_wl};
+  wire                  txpat_neg = lat_sum < 5'd5;
+  wire                  wrlat_neg = lat_sum < 5'd5;
+  wire                  wrlat_zero = lat_sum == 5'd5;
+  wire                  txpat_next = lat_sum == 5'd5;
+  wire [     TAP_W-1:0] txpat_idx = lat_sum - 5'd6;
+  wire [     TAP_W-1:0] wrlat_idx = lat_sum - 5'd6;
+
+  wire                  iss_wrtr = iss_valid && (iss_op == PK_OP_WRTR);
+  wire                  ctrl_wr = ctrl_cmd && (dfi_cmd_op == PK_OP_WR);
+  wire                  ctrl_rd = ctrl_cmd && (dfi_cmd_op == PK_OP_RD);
+
+  reg  [ TXPAT_LEN-1:0] wrtr_line_q;
+  reg  [ WRLAT_LEN-1:0] wr_line_q;
+
+  // Padded to the index range so that every tap reads a defined bit
+  wire [(1<<TAP_W)-1:0] wrtr_taps = {{((1 << TAP_W) - TXPAT_LEN) {1'b0}}, wrtr_line_q};
+  wire [(1<<TAP_W)-1:0] wr_taps = {{((1 << TAP_W) - WRLAT_LEN) {1'b0}}, wr_line_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrtr_line_q <= {TXPAT_LEN{1'b0}};
+      wr_line_q   <= {WRLAT_LEN{1'b0}};
+      txpat_req   <= 1'b0;
+    end else begin
+      txpat_req   <= !txpat_neg && (txpat_next ? iss_wrtr : wrtr_taps[txpat_idx]);
+      wrtr_line_q <= {wrtr_line_q[TXPAT_LEN-2:0], iss_wrtr};
+      wr_line_q   <= {wr_line_q[WRLAT_LEN-2:0], ctrl_wr};
+    end
+  end
+
+  wire wrdata_expect = wrlat_neg ? dfi_wrdata_en : wrlat_zero ? ctrl_wr : wr_taps[wrlat_idx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_rddata <= 1'b0;
+      evt_wrdata <= 1'b0;
+    end else begin
+      evt_rddata <= dfi_rddata_en != ctrl_rd;
+      evt_wrdata <= dfi_wrdata_en != wrdata_expect;
+    end
+  end
+
+  // ==========================================================================
+  // Refresh timers
+  // ==========================================================================
+  // ref_due is high in every clock at least tREFI after the last REF issued
+  // from any source. own_ref_clear is high once tRFC has elapsed since the
+  // last REF that the slice issued itself, and from reset until its first.
+  wire               iss_ref = iss_valid && (iss_op == PK_OP_REF);
+
+  reg  [TIMER_W-1:0] since_ref_q;
+  reg  [TIMER_W-1:0] since_own_q;
+
+  wire [TIMER_W-1:0] since_ref_inc = (since_ref_q == TIMER_MAX) ? TIMER_MAX : since_ref_q + 1'b1;
+  wire [TIMER_W-1:0] since_own_inc = (since_own_q == TIMER_MAX) ? TIMER_MAX : since_own_q + 1'b1;
+  wire [TIMER_W-1:0] since_ref_d = iss_ref ? TIMER_ONE : since_ref_inc;
+  wire [TIMER_W-1:0] since_own_d = slice_ref ? TIMER_ONE : since_own_inc;
+
+  // Compare both outcomes from flops and pick late, off the arbitration path
+  wire               ref_due_inc = since_ref_inc >= cfg_trefi;
+  wire               ref_due_one = TIMER_ONE >= cfg_trefi;
+  wire               own_clear_inc = since_own_inc >= cfg_trfc;
+  wire               own_clear_one = TIMER_ONE >= cfg_trfc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_ref_q   <= {TIMER_W{1'b0}};
+      since_own_q   <= TIMER_MAX;
+      ref_due       <= 1'b0;
+      own_ref_clear <= 1'b1;
+    end else begin
+      since_ref_q   <= since_ref_d;
+      since_own_q   <= since_own_d;
+      ref_due       <= iss_ref ? ref_due_one : ref_due_inc;
+      own_ref_clear <= slice_ref ? own_clear_one : own_clear_inc;
+    end
+  end
+
+endmodule
