@@ -40,7 +40,9 @@ reg     Registers                 APB slave, configuration, status, interrupts
 ----------------
 
 Every command, from the controller or from an engine, is taken at the head of
-the command path. The clock in which it is taken is its issue clock, shown on
+the command path. A controller command reaches the head one clock after the
+DFI, through the input register of the top level, and its legality is judged
+against the bus ownership of its DFI clock. The clock in which it is taken is its issue clock, shown on
 ``seq_iss_valid`` and ``seq_iss_op``. It reaches ``dram_cmd_*`` exactly
 CMD_DELAY clocks later. The alignment unit uses the issue clock to set busy
 bits and the DRAM-port clock to time the gate delay line.

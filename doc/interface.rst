@@ -169,9 +169,11 @@ Code    Name    Use
 6       WRTR    Write-training burst into the DRAM's training FIFO
 ======  ======  ==============================================================
 
-Every command that the slice takes, from the controller or from the slice
-itself, appears unchanged on the DRAM command port exactly ``CMD_DELAY``
-clocks later. ``CMD_DELAY`` is 1 to 8 (TIMING register, default 4).
+A command from the controller passes the slice's DFI input register and the
+command delay, and appears unchanged on the DRAM command port exactly
+CMD_DELAY + 1 clocks later. A command that the slice issues itself appears
+CMD_DELAY clocks after its issue. ``CMD_DELAY`` is 1 to 8 (TIMING register,
+default 4).
 
 4.2 Write timing
 ----------------
@@ -179,13 +181,13 @@ clocks later. ``CMD_DELAY`` is 1 to 8 (TIMING register, default 4).
 The controller drives ``dfi_wrdata_en`` and ``dfi_wrdata`` exactly tWRLAT
 clocks after the clock of its WR, where
 
-    tWRLAT = CMD_DELAY + WL - 6
+    tWRLAT = CMD_DELAY + WL - 5
 
 and WL is the DRAM write latency in the TIMING register. The slice publishes
 tWRLAT in the LATENCY register. A setting that makes tWRLAT negative is not
 supported. ``dfi_wrdata_en`` in clock *t* puts the burst on ``afe_tx_sym`` in
 clock *t*+5, so it leaves the pins in the interval of clock *t*+6, which is
-the DRAM's write interval for the WR (section 6.2).
+the DRAM's write interval for a WR taken in clock *t* - tWRLAT (section 6.2).
 
 4.3 Read timing
 ---------------
@@ -194,7 +196,7 @@ The controller raises ``dfi_rddata_en`` in the clock of each RD and in no other
 clock. The burst returns with ``dfi_rddata_valid`` exactly tRDLAT clocks after
 the RD, where
 
-    tRDLAT = CMD_DELAY + GATE + 5
+    tRDLAT = CMD_DELAY + GATE + 6
 
 and GATE is the trained slice gate delay. Both tRDLAT and GATE are published in
 the LATENCY register once ``dfi_init_complete`` is high. Read bursts return in

@@ -269,8 +269,9 @@ module pk_reg #(
   localparam integer DQL = PK_DQ_LANES;
 
   localparam [31:0] DQL_LANES = PK_DQ_LANES;
-  localparam [31:0] WR_PATH = PK_LAT_WR_AFE + 1;
-  localparam [31:0] RDOUT_LAT = PK_LAT_RDOUT;
+  // The DFI input register adds one clock to the command path
+  localparam [31:0] WR_PATH = PK_LAT_WR_AFE;
+  localparam [31:0] RDOUT_LAT = PK_LAT_RDOUT + 1;
 
   // ==========================================================================
   // APB phases

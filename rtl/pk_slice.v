@@ -403,16 +403,44 @@ module pk_slice #(
   );
 
   // ==========================================================================
+  // DFI command input register
+  // ==========================================================================
+  // Every DFI command and its enables are registered before the command
+  // path, so no controller input reaches deep logic in its own clock. The
+  // write data keeps its own input register in the codec.
+  reg        dfi_cmd_valid_q;
+  reg [ 2:0] dfi_cmd_op_q;
+  reg [31:0] dfi_cmd_addr_q;
+  reg        dfi_rddata_en_q;
+  reg        dfi_wrdata_en_q;
+
+  always @(posedge pk_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfi_cmd_valid_q <= 1'b0;
+      dfi_cmd_op_q    <= PK_OP_NOP;
+      dfi_cmd_addr_q  <= 32'd0;
+      dfi_rddata_en_q <= 1'b0;
+      dfi_wrdata_en_q <= 1'b0;
+    end else begin
+      dfi_cmd_valid_q <= dfi_cmd_valid;
+      dfi_cmd_op_q    <= dfi_cmd_op;
+      dfi_cmd_addr_q  <= dfi_cmd_addr;
+      dfi_rddata_en_q <= dfi_rddata_en;
+      dfi_wrdata_en_q <= dfi_wrdata_en;
+    end
+  end
+
+  // ==========================================================================
   // Training sequencer and command path
   // ==========================================================================
   pk_seq u_seq (
       .clk              (pk_clk),
       .rst_n            (rst_n),
-      .dfi_cmd_valid    (dfi_cmd_valid),
-      .dfi_cmd_op       (dfi_cmd_op),
-      .dfi_cmd_addr     (dfi_cmd_addr),
-      .dfi_rddata_en    (dfi_rddata_en),
-      .dfi_wrdata_en    (dfi_wrdata_en),
+      .dfi_cmd_valid    (dfi_cmd_valid_q),
+      .dfi_cmd_op       (dfi_cmd_op_q),
+      .dfi_cmd_addr     (dfi_cmd_addr_q),
+      .dfi_rddata_en    (dfi_rddata_en_q),
+      .dfi_wrdata_en    (dfi_wrdata_en_q),
       .dram_cmd_valid   (dram_cmd_valid),
       .dram_cmd_op      (dram_cmd_op),
       .dram_cmd_addr    (dram_cmd_addr),

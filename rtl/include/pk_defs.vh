@@ -135,8 +135,8 @@ localparam [3:0]   PK_STEP_COMMIT  = 4'd8;
 // ----------------------------------------------------------------------------
 // dfi_wrdata_en in clock t puts the burst on afe_tx_sym in clock
 // t + PK_LAT_WR_AFE, so it leaves the pins in the interval of clock
-// t + PK_LAT_WR_AFE + 1. The controller write latency is therefore
-// cmd_delay + WL - PK_LAT_WR_AFE - 1.
+// t + PK_LAT_WR_AFE + 1. With the DFI input register in the command path,
+// the controller write latency is cmd_delay + WL - PK_LAT_WR_AFE.
 localparam integer PK_LAT_WR_AFE = 5;
 localparam integer PK_LAT_ENC    = 2;
 localparam integer PK_LAT_DEC    = 2;
@@ -147,7 +147,7 @@ localparam integer PK_LAT_FRAME  = 4;
 
 // A framed controller burst in clock f gives dfi_rddata_valid in clock
 // f + PK_LAT_RDOUT. The read latency seen by the controller is
-// cmd_delay + gate delay + PK_LAT_RDOUT.
+// cmd_delay + gate delay + PK_LAT_RDOUT + 1.
 localparam integer PK_LAT_RDOUT  = 5;
 
 // Widths of the slice gate delay and of per-burst error counts
