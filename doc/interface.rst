@@ -224,7 +224,8 @@ Bit   Rule                                                        On violation
                                                                   step abandoned
 1     ``dfi_rddata_en`` high exactly with every RD                Flag only
 2     ``dfi_wrdata_en`` high exactly tWRLAT clocks after every    Burst sent as
-      WR                                                          given
+      WR                                                          given, see
+                                                                  below
 3     A write's returned CRC never meets a read burst on the      Both words
       EDC lanes                                                   framed as the
                                                                   read, write
@@ -233,6 +234,12 @@ Bit   Rule                                                        On violation
 4     ``dfi_phyupd_ack`` high only while ``dfi_phyupd_req`` is    Ignored
       high (section 5)
 ====  ==========================================================  ===============
+
+Write data without a WR leaves an expected write CRC with no return. The
+slice discards every expected write CRC once the EDC lanes have been idle for 4
+clocks and sets PROTO bit 2 again, so the write CRC check recovers at the first
+pause in writes. A WR without write data returns a CRC that is counted as
+failed.
 
 4.5 Bus ownership
 -----------------

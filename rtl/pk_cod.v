@@ -17,6 +17,7 @@ module pk_cod (
     input wire [   1:0] aln_rx_tag,
     input wire [1439:0] aln_rx_sym,
     input wire          aln_tag_err,
+    input wire [  17:0] aln_busy,
 
     // Read data
     output reg         dfi_rddata_valid,
@@ -194,6 +195,27 @@ module pk_cod (
   wire                 wq_overflow;
   wire                 wq_underflow;
 
+  // Stale entries
+  // Every legal entry is pushed while a WR holds the EDC lanes busy, and is
+  // popped in the clock its WCRC frame clears them. An entry left over after
+  // the EDC lanes have been idle for WQ_STALE clocks came from write data
+  // without a WR, so the queue is flushed to resynchronize it.
+  localparam [2:0] WQ_STALE = 3'd4;
+
+  reg  [2:0] edc_idle_q;
+  wire       edc_idle = ~|aln_busy[PK_RX_LANES-1:PK_DQ_LANES];
+  wire       wq_flush = (edc_idle_q == WQ_STALE) && !wq_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edc_idle_q <= 3'd0;
+    end else if (!edc_idle) begin
+      edc_idle_q <= 3'd0;
+    end else if (edc_idle_q != WQ_STALE) begin
+      edc_idle_q <= edc_idle_q + 3'd1;
+    end
+  end
+
   pk_cod_wq #(
       .DEPTH(WQ_DEPTH),
       .WIDTH(CRC_W),
@@ -204,6 +226,7 @@ module pk_cod (
       .push     (cod_tx_valid),
       .push_data(wr_crc),
       .pop      (wq_pop),
+      .flush    (wq_flush),
       .head     (wq_head),
       .empty    (wq_empty),
       .overflow (wq_overflow),
@@ -214,7 +237,7 @@ module pk_cod (
     if (!rst_n) begin
       cod_wq_err <= 1'b0;
     end else begin
-      cod_wq_err <= wq_overflow || wq_underflow;
+      cod_wq_err <= wq_overflow || wq_underflow || wq_flush;
     end
   end
 

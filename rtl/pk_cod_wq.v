@@ -12,6 +12,7 @@ module pk_cod_wq #(
     input  wire                   push,
     input  wire [BANKS*WIDTH-1:0] push_data,
     input  wire                   pop,
+    input  wire                   flush,
     output wire [BANKS*WIDTH-1:0] head,
     output wire                   empty,
     output wire                   overflow,
@@ -45,6 +46,10 @@ module pk_cod_wq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_ptr_q <= {PTR_W{1'b0}};
+      rd_ptr_q <= {PTR_W{1'b0}};
+      count_q  <= {CNT_W{1'b0}};
+    end else if (flush) begin
       wr_ptr_q <= {PTR_W{1'b0}};
       rd_ptr_q <= {PTR_W{1'b0}};
       count_q  <= {CNT_W{1'b0}};

@@ -527,6 +527,7 @@ module pk_slice #(
       .aln_rx_tag      (aln_rx_tag),
       .aln_rx_sym      (aln_rx_sym),
       .aln_tag_err     (aln_tag_err),
+      .aln_busy        (aln_busy),
       .dfi_rddata_valid(dfi_rddata_valid),
       .dfi_rddata      (dfi_rddata),
       .dfi_rddata_err  (dfi_rddata_err),

@@ -28,6 +28,7 @@ module pk_cod_chk #(
     input logic                        wq_pop_ok,
     input logic                        wq_overflow,
     input logic                        wq_underflow,
+    input logic                        wq_flush,
     input logic [          PEND_W-1:0] pend_q
 );
 
@@ -114,7 +115,8 @@ module pk_cod_chk #(
   assert property (32'(wq_count) <= WQ_DEPTH);
 
   a_wq_step :
-  assert property (wq_count == $past(wq_count) + $past(wq_push_ok) - $past(wq_pop_ok));
+  assert property (wq_count == ($past(wq_flush) ? 0 :
+                   $past(wq_count) + $past(wq_push_ok) - $past(wq_pop_ok)));
 
   a_wq_push :
   assert property (wq_push_ok == (wq_push && !wq_overflow));
@@ -129,13 +131,16 @@ module pk_cod_chk #(
   assert property (wq_push == cod_tx_valid);
 
   a_wq_err_pulse :
-  assert property (settled |-> cod_wq_err == $past(wq_overflow || wq_underflow));
+  assert property (settled |-> cod_wq_err == $past(wq_overflow || wq_underflow || wq_flush));
 
   a_wq_no_overflow :
   assert property (disable iff (!rst_n || wq_err_ok) !wq_overflow);
 
   a_wq_no_underflow :
   assert property (disable iff (!rst_n || wq_err_ok) !wq_underflow);
+
+  a_wq_no_flush :
+  assert property (disable iff (!rst_n || wq_err_ok) !wq_flush);
 
   // ==========================================================================
   // CRC results
@@ -241,5 +246,6 @@ bind pk_cod pk_cod_chk #(
     .wq_pop_ok       (u_wq.pop_ok),
     .wq_overflow     (wq_overflow),
     .wq_underflow    (wq_underflow),
+    .wq_flush        (wq_flush),
     .pend_q          (pend_q)
 );

@@ -24,7 +24,7 @@ else
 $(error cod.mk: COD_SIM must be verilator or simulator, not $(COD_SIM))
 endif
 
-COD_TESTS := encode decode crc queue queue_errors random reset
+COD_TESTS := encode decode crc queue queue_errors queue_stale random reset
 COD_CODES := house alt
 
 COD_RTL  := rtl/pk_cod.v rtl/pk_cod_enc.v rtl/pk_cod_dec.v rtl/pk_cod_crc.v rtl/pk_cod_wq.v
@@ -39,6 +39,7 @@ COD_VH_alt    := dv/tests/cases/alt_code/pk_code.vh
 
 # The error test breaks the write timing on purpose.
 COD_ARGS_queue_errors := +pk_cod_wq_err_ok
+COD_ARGS_queue_stale := +pk_cod_wq_err_ok
 
 COD_STATUS := $(foreach code,$(COD_CODES),$(foreach test,$(COD_TESTS),\
                 $(COD_BUILD)/results/$(code)-$(test).status))

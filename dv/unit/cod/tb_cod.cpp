@@ -33,6 +33,9 @@ constexpr int kRdLatency = 5;
 // Write CRC queue depth of the design, and the longest write-to-WCRC span it
 // is sized for (PK_LAT_WR_AFE + 1 + WCRCL 8 + GATE 63 with RL 0).
 constexpr int kQueueDepth = 128;
+// Clocks of idle EDC lanes after which the codec flushes stale entries
+constexpr int kStaleClocks = 4;
+constexpr uint32_t kEdcBusy = 0x30000;
 constexpr int kLongestReturn = 77;
 
 // Results that have no specified latency must still come within this bound.
@@ -108,6 +111,9 @@ class Bench {
   // Stimulus
   void write_at(uint64_t cycle, const Burst& data) { writes_[cycle] = data; }
   void frame_at(uint64_t cycle, const Frame& frame) { frames_[cycle] = frame; }
+  // A WR on the DRAM port holds the EDC lanes busy until its CRC returns.
+  // Tests that send write data without a WR clear this.
+  void set_edc_busy(bool busy) { edc_busy_ = busy; }
   bool frame_free(uint64_t cycle) const { return !frames_.count(cycle); }
   Frame frame_copy(uint64_t cycle) const { return frames_.at(cycle); }
 
@@ -203,6 +209,7 @@ class Bench {
     dut_->aln_rx_valid = 0;
     dut_->aln_tag_err = 0;
     dut_->aln_rx_tag = 0;
+    dut_->aln_busy = edc_busy_ ? kEdcBusy : 0;
     for (int word = 0; word < kDqLanes * kLaneBits / 32; word++) {
       dut_->dfi_wrdata[word] = static_cast<uint32_t>(rng_());
     }
@@ -260,16 +267,24 @@ class Bench {
       pop = burst.tag == kTagWcrc || burst.tag_err;
     }
 
-    // Queue, one push and one pop a clock
+    // Queue, one push and one pop a clock, or a flush of stale entries after
+    // kStaleClocks clocks with the EDC lanes idle
     bool push = push_at_.count(cycle_) != 0;
     bool had_entry = !queue_.empty();
     CrcPair head = had_entry ? queue_.front() : CrcPair{};
+    bool flush = edc_idle_ == kStaleClocks && had_entry;
     bool pop_ok = pop && had_entry;
     bool push_ok = push && (queue_.size() < kQueueDepth || pop_ok);
-    if (pop_ok) queue_.pop_front();
-    if (push_ok) queue_.push_back(push_at_[cycle_]);
-    if ((pop && !had_entry) || (push && !push_ok)) err_.push_back(cycle_);
+    if (flush) {
+      queue_.clear();
+      err_.push_back(cycle_);
+    } else {
+      if (pop_ok) queue_.pop_front();
+      if (push_ok) queue_.push_back(push_at_[cycle_]);
+      if ((pop && !had_entry) || (push && !push_ok)) err_.push_back(cycle_);
+    }
     push_at_.erase(cycle_);
+    edc_idle_ = edc_busy_ ? 0 : std::min(edc_idle_ + 1, kStaleClocks);
 
     if (frame != frames_.end()) {
       model_frame(frame->second, had_entry, head);
@@ -504,6 +519,8 @@ class Bench {
   std::map<uint64_t, Burst> writes_;
   std::map<uint64_t, Frame> frames_;
   std::deque<CrcPair> queue_;
+  bool edc_busy_ = true;
+  int edc_idle_ = 0;
   std::map<uint64_t, CrcPair> push_at_;
   std::map<uint64_t, std::array<LaneSyms, kDqLanes>> tx_;
   std::map<uint64_t, ReadOut> rd_;
@@ -669,6 +686,23 @@ void test_queue(Bench& bench) {
   bench.finish();
 }
 
+// Write data with no WR behind it: the stale entries are flushed and
+// flagged, and a proper write afterwards compares clean
+void test_queue_stale(Bench& bench) {
+  uint64_t start = bench.now() + 2;
+  bench.set_edc_busy(false);
+  bench.write_at(start, bench.random_burst());
+  bench.write_at(start + 1, bench.random_burst());
+  bench.run(20);
+  bench.set_edc_busy(true);
+  start = bench.now() + 2;
+  Burst data = bench.random_burst();
+  bench.write_at(start, data);
+  bench.frame_at(start + 30, bench.wcrc_frame(data));
+  bench.run(60);
+  bench.finish();
+}
+
 // Underflow and overflow, with the checker told to expect them
 void test_queue_errors(Bench& bench) {
   uint64_t start = bench.now() + 2;
@@ -764,6 +798,7 @@ void test_reset(Bench& bench) {
 const std::map<std::string, std::function<void(Bench&)>> kTests = {
     {"encode", test_encode},       {"decode", test_decode}, {"crc", test_crc},
     {"queue", test_queue},         {"queue_errors", test_queue_errors},
+    {"queue_stale", test_queue_stale},
     {"random", test_random},       {"reset", test_reset},
 };
 
