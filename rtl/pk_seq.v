@@ -165,20 +165,23 @@ module pk_seq (
   wire slice_own = !seq_init_complete || upd_bus_own || job_active || seq_gap_active;
 
   // The DFI command reaches this unit through the top's input register, so
-  // its legality is judged against the ownership of the clock before.
-  reg  slice_own_q;
+  // its legality is judged against the ownership of its DFI clock. A refresh
+  // gap is timed from the REF at the head, so it needs no such delay.
+  wire own_dfi = !seq_init_complete || upd_bus_own || job_active;
+  reg  own_dfi_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slice_own_q <= 1'b1;
+      own_dfi_q <= 1'b1;
     end else begin
-      slice_own_q <= slice_own;
+      own_dfi_q <= own_dfi;
     end
   end
 
+  wire        ctrl_own = own_dfi_q || seq_gap_active;
   wire        ctrl_cmd;
   wire        ctrl_ref = ctrl_cmd && (dfi_cmd_op == PK_OP_REF);
-  wire        violation = ctrl_cmd && slice_own_q;
+  wire        violation = ctrl_cmd && ctrl_own;
 
   // ==========================================================================
   // Engine command select
@@ -320,7 +323,7 @@ module pk_seq (
   // Any controller REF after init holds the controller off for tRFC. Only a
   // REF issued while the controller owns the bus opens a gap for the tracker.
   wire        gap_reload = ctrl_ref && seq_init_complete;
-  wire        gap_open = gap_reload && !slice_own_q;
+  wire        gap_open = gap_reload && !ctrl_own;
 
   wire [15:0] trfc_less_one = (cfg_trfc == 16'd0) ? 16'd0 : cfg_trfc - 16'd1;
 

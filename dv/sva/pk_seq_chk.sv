@@ -46,7 +46,7 @@ module pk_seq_chk (
     input logic [31:0] iss_addr,
     input logic        mrw_ready,
     input logic        job_active,
-    input logic        slice_own_q,
+    input logic        ctrl_own,
     input logic        eng_live,
     input logic        thr_done,
     input logic        tim_done,
@@ -90,7 +90,7 @@ module pk_seq_chk (
   assign ctrl_cmd  = dfi_cmd_valid && (dfi_cmd_op != PK_OP_NOP) && (dfi_cmd_op != 3'd7);
   assign ctrl_rd   = ctrl_cmd && (dfi_cmd_op == PK_OP_RD);
   assign slice_own = !seq_init_complete || upd_bus_own || job_active || seq_gap_active;
-  assign violation = ctrl_cmd && slice_own_q;
+  assign violation = ctrl_cmd && ctrl_own;
   assign iss_ref   = seq_iss_valid && (seq_iss_op == PK_OP_REF);
   assign own_ref   = iss_ref && !ctrl_cmd;
 
@@ -261,7 +261,7 @@ module pk_seq_chk (
   // --------------------------------------------------------------------------
   a_gap_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_cmd && dfi_cmd_op == PK_OP_REF && seq_init_complete && !slice_own_q && cfg_trfc > 1 |=>
+      ctrl_cmd && dfi_cmd_op == PK_OP_REF && seq_init_complete && !ctrl_own && cfg_trfc > 1 |=>
       seq_gap_start && seq_gap_left == $past(cfg_trfc) - 1);
 
   a_gap_active :
@@ -346,7 +346,7 @@ bind pk_seq pk_seq_chk u_pk_seq_chk (
     .iss_addr         (u_cmd.iss_addr),
     .mrw_ready        (mrw_ready),
     .job_active       (job_active),
-    .slice_own_q      (slice_own_q),
+    .ctrl_own      (ctrl_own),
     .eng_live         (eng_live),
     .thr_done         (thr_done),
     .tim_done         (tim_done),
