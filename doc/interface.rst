@@ -304,7 +304,7 @@ acknowledge is never taken as the grant of the next request.
 With TRACK.ENABLE set, a tracking request is raised when a shadow setting of a
 lane that is not dead differs from live. With it clear, only UPDATE_REQ raises
 one. A request is raised no sooner than MIN_INTERVAL clocks after the last one
-ended, never while a refresh gap is in use, and never between a swap and the
+ended, or after ``dfi_init_complete`` rose when there was none, never while a refresh gap is in use, and never between a swap and the
 end of the first refresh gap after it, which verifies the swap. After the
 grant the slice waits until no lane is busy, copies live into previous and
 shadow into live for every lane in one clock *s*, and holds the request for H
@@ -341,10 +341,26 @@ written after ``dfi_init_complete``, makes the slice request a retrain. A
 tracking window in progress is finished first and a pending tracking request is
 withdrawn, with no backoff, so the retrain request rises within 1,024 clocks of
 the alarm crossing. After the grant the sequencer trains from RESTART_STEP and
-drops the request when done (section 4.5). The monitor's windowed counts and
-alarms are cleared when a retrain completes. After RETRAIN_LIMIT retrains with
-no clear interval of one monitor window between them, escalation stops and the
-ESCALATION interrupt is raised.
+drops the request when done (section 4.5). A retrain request that itself times
+out is requested again after the quiet interval and BACKOFF. After RETRAIN_LIMIT
+retrains with no clear interval of one monitor window between them, escalation
+stops and the ESCALATION interrupt is raised.
+
+5.5 Error monitor
+-----------------
+
+The monitor keeps exact counters and windowed counts. A window is 16 buckets
+of 2^BUCKET_LOG2 clocks, and its count includes the bucket in progress.
+Buckets end on a free-running count of clocks from reset. A lane's window
+counts that lane's illegal pairs. The slice window counts the illegal pairs of
+every lane that is not dead and each CRC failure of a group that holds no dead
+lane, so a dead lane and its group feed no alarm. A lane alarm is raised while
+a lane window is at LANE_ALARM or more, and the slice alarm while the slice
+window is at SLICE_ALARM or more. Alarms are evaluated only after
+``dfi_init_complete``. The windowed counts and alarms of every lane and the
+slice are cleared when a retrain completes, and the exact counters are kept.
+CTRL.MON_CLEAR clears every exact counter within 4 clocks of its write, so a
+read that starts sooner can return the value before the clear.
 
 6 DRAM Command Port and DRAM Behaviour
 ======================================

@@ -67,8 +67,9 @@ H3   Any other acknowledge sampled high while the request is low is ignored,
      clocks.
 H4   No grant within RESP_TIMEOUT clocks of the request rising withdraws the
      request, keeps live and shadow, and raises ``upd_evt`` bit 0. The next
-     request of any type but a retrain waits BACKOFF clocks after the quiet
-     interval of H1.
+     request waits BACKOFF clocks after the quiet interval of H1, except a
+     retrain request that follows the withdrawal of a tracking or eye-scan
+     request, which waits only for the quiet interval.
 H5   The slice owns the command bus while a request is granted and in every
      clock in which the acknowledge is high (``upd_bus_own``).
 ===  ======================================================================
