@@ -212,7 +212,7 @@ module pk_reg #(
   localparam [31:0] RST_PHYUPD_TIME = 32'h0400_0400;
   localparam [31:0] RST_TERM = 32'h0003_FFFF;
   localparam [31:0] RST_RETRAIN = 32'h0000_0003;
-  localparam [31:0] RST_SWEEP = 32'h0180_8002;
+  localparam [31:0] RST_SWEEP = 32'h0180_800F;
   localparam [31:0] RST_SPAN = 32'h0080_0080;
   localparam [31:0] RST_TRACK = 32'h0020_2045;
   localparam [31:0] RST_VERIFY = 32'h0000_0002;

@@ -1,0 +1,234 @@
+// ============================================================================
+// pk_dft_chk.sv : drift tracker assertions
+// ============================================================================
+
+module pk_dft_chk (
+    input logic         clk,
+    input logic         rst_n,
+
+    input logic         own,
+    input logic         seq_gap_active,
+    input logic [ 15:0] seq_gap_left,
+    input logic         seq_abort,
+    input logic [ 17:0] seq_lane_dead,
+    input logic         dft_gap_done,
+    input logic [  3:0] cfg_settle,
+    input logic [ 17:0] aln_busy,
+
+    input logic         dft_cmd_valid,
+    input logic [  2:0] dft_cmd_op,
+    input logic [ 31:0] dft_cmd_addr,
+    input logic         dft_cmd_ready,
+    input logic         dft_pat_valid,
+    input logic         pat_mode_done,
+
+    input logic [233:0] dft_prb_rxph,
+    input logic [ 17:0] dft_prb_rxph_en,
+    input logic [125:0] dft_prb_thu,
+    input logic [ 17:0] dft_prb_thu_en,
+    input logic [125:0] dft_prb_thl,
+    input logic [ 17:0] dft_prb_thl_en,
+    input logic [159:0] dft_prb_txph,
+    input logic [ 15:0] dft_prb_txph_en,
+
+    input logic [ 17:0] dft_sh_we_rxph,
+    input logic [ 17:0] dft_sh_we_thu,
+    input logic [ 17:0] dft_sh_we_thl,
+    input logic [ 15:0] dft_sh_we_txph,
+    input logic [233:0] dft_sh_rxph,
+    input logic [ 17:0] dft_rollback,
+
+    input logic [  4:0] q_count
+);
+
+`include "pk_defs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Reference terms
+  // --------------------------------------------------------------------------
+  // Last clock in which a change may be decided. A controller read issued
+  // when the gap ends is sampled from CMD_DELAY + RL - 1 >= 4 clocks on (a
+  // lane may run a symbol early), and a write of a supported latency leaves
+  // the TX register CMD_DELAY + WL - 1 >= 5 clocks on.
+  int release_min;
+  assign release_min = (int'(cfg_settle) + 2 - 4 > 3) ? int'(cfg_settle) + 2 - 4 : 3;
+
+  logic [17:0] rx_en;
+  logic        any_en;
+  logic        any_we;
+  logic        quit;
+
+  assign rx_en  = dft_prb_rxph_en | dft_prb_thu_en | dft_prb_thl_en | {2'b00, dft_prb_txph_en};
+  assign any_en = rx_en != 18'd0;
+  assign any_we = (dft_sh_we_rxph | dft_sh_we_thu | dft_sh_we_thl |
+                   {2'b00, dft_sh_we_txph}) != 18'd0;
+  assign quit   = seq_abort || !own;
+
+  // --------------------------------------------------------------------------
+  // Command and pattern handshakes
+  // --------------------------------------------------------------------------
+  a_cmd_hold: assert property (
+      dft_cmd_valid && !dft_cmd_ready && !quit |=>
+      (dft_cmd_valid && $stable(dft_cmd_op) && $stable(dft_cmd_addr)) || quit
+  );
+
+  a_cmd_own: assert property (dft_cmd_valid |-> own);
+
+  a_cmd_op: assert property (
+      dft_cmd_valid |-> (dft_cmd_op == PK_OP_RDTR) || (dft_cmd_op == PK_OP_WRTR)
+  );
+
+  a_pat_hold: assert property (
+      dft_pat_valid && !pat_mode_done && !quit |=> dft_pat_valid || quit
+  );
+
+  a_pat_drop: assert property (dft_pat_valid && pat_mode_done |=> !dft_pat_valid);
+
+  // --------------------------------------------------------------------------
+  // Probes move only on idle lanes
+  // --------------------------------------------------------------------------
+  // A probe may be dropped on a busy lane only when the gap is abandoned,
+  // which happens only if the controller breaks the bus rules.
+  genvar l;
+  generate
+    for (l = 0; l < PK_RX_LANES; l = l + 1) begin : g_rx
+      logic [2:0]  en_d;
+      logic [26:0] value_d;
+      logic        busy_d;
+      logic        quit_d;
+      logic        moved;
+
+      always_ff @(posedge clk) begin
+        en_d    <= {dft_prb_rxph_en[l], dft_prb_thu_en[l], dft_prb_thl_en[l]};
+        value_d <= {dft_prb_rxph[13*l+:13], dft_prb_thu[7*l+:7], dft_prb_thl[7*l+:7]};
+        busy_d  <= aln_busy[l];
+        quit_d  <= quit;
+      end
+
+      assign moved = (en_d != {dft_prb_rxph_en[l], dft_prb_thu_en[l], dft_prb_thl_en[l]}) ||
+          (dft_prb_rxph_en[l] && (value_d[26:14] != dft_prb_rxph[13*l+:13])) ||
+          (dft_prb_thu_en[l] && (value_d[13:7] != dft_prb_thu[7*l+:7])) ||
+          (dft_prb_thl_en[l] && (value_d[6:0] != dft_prb_thl[7*l+:7]));
+
+      a_probe_idle: assert property (moved |-> !busy_d || quit_d);
+
+      a_rollback_idle: assert property (dft_rollback[l] |-> !aln_busy[l]);
+
+      a_step_alive: assert property (
+          dft_sh_we_rxph[l] || dft_sh_we_thu[l] || dft_sh_we_thl[l] |-> !seq_lane_dead[l]
+      );
+
+      a_step_range: assert property (
+          dft_sh_we_rxph[l] |-> dft_sh_rxph[13*l+:13] <= PK_RXPH_MAX
+      );
+
+      a_probe_range: assert property (
+          dft_prb_rxph_en[l] |-> dft_prb_rxph[13*l+:13] <= PK_RXPH_MAX
+      );
+    end
+
+    for (l = 0; l < PK_DQ_LANES; l = l + 1) begin : g_tx
+      logic       en_d;
+      logic [9:0] value_d;
+      logic       busy_d;
+      logic       quit_d;
+      logic       moved;
+
+      always_ff @(posedge clk) begin
+        en_d    <= dft_prb_txph_en[l];
+        value_d <= dft_prb_txph[10*l+:10];
+        busy_d  <= aln_busy[l];
+        quit_d  <= quit;
+      end
+
+      assign moved = (en_d != dft_prb_txph_en[l]) ||
+          (dft_prb_txph_en[l] && (value_d != dft_prb_txph[10*l+:10]));
+
+      a_probe_idle: assert property (moved |-> !busy_d || quit_d);
+
+      a_step_alive: assert property (dft_sh_we_txph[l] |-> !seq_lane_dead[l]);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Gap discipline
+  // --------------------------------------------------------------------------
+  // Shadow steps are posted only in the clock that ends the gap
+  a_step_at_end: assert property (any_we |-> dft_gap_done);
+
+  // Probes and rollbacks only while the tracker owns the gap
+  a_probe_own: assert property (any_en |-> own || seq_abort);
+
+  a_rollback_own: assert property (dft_rollback != 18'd0 |-> own);
+
+  // Every change is decided early enough for the controller's first command
+  a_probe_release: assert property (any_en |-> int'(seq_gap_left) >= release_min);
+
+  a_rollback_release: assert property (
+      dft_rollback != 18'd0 |-> int'(seq_gap_left) >= release_min
+  );
+
+  // The gap is handed back with probes released and every burst of its own
+  // framed. A gap skipped with tracking disabled may see the controller's
+  // last reads still draining.
+  logic issued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued <= 1'b0;
+    end else if (dft_gap_done || quit) begin
+      issued <= 1'b0;
+    end else if (dft_cmd_valid && dft_cmd_ready) begin
+      issued <= 1'b1;
+    end
+  end
+
+  a_done_clean: assert property (dft_gap_done |-> !any_en && (q_count == 5'd0));
+
+  a_done_framed: assert property (dft_gap_done && issued |-> aln_busy == 18'd0);
+
+  a_done_own: assert property (dft_gap_done |-> own && seq_gap_active);
+
+  // The tracker hands the gap back before the sequencer takes it away
+  a_no_overrun: assert property (own |-> seq_gap_left >= 16'd2);
+
+endmodule
+
+bind pk_dft pk_dft_chk u_pk_dft_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .own            (own),
+    .seq_gap_active (seq_gap_active),
+    .seq_gap_left   (seq_gap_left),
+    .seq_abort      (seq_abort),
+    .seq_lane_dead  (seq_lane_dead),
+    .dft_gap_done   (dft_gap_done),
+    .cfg_settle     (cfg_settle),
+    .aln_busy       (aln_busy),
+    .dft_cmd_valid  (dft_cmd_valid),
+    .dft_cmd_op     (dft_cmd_op),
+    .dft_cmd_addr   (dft_cmd_addr),
+    .dft_cmd_ready  (dft_cmd_ready),
+    .dft_pat_valid  (dft_pat_valid),
+    .pat_mode_done  (pat_mode_done),
+    .dft_prb_rxph   (dft_prb_rxph),
+    .dft_prb_rxph_en(dft_prb_rxph_en),
+    .dft_prb_thu    (dft_prb_thu),
+    .dft_prb_thu_en (dft_prb_thu_en),
+    .dft_prb_thl    (dft_prb_thl),
+    .dft_prb_thl_en (dft_prb_thl_en),
+    .dft_prb_txph   (dft_prb_txph),
+    .dft_prb_txph_en(dft_prb_txph_en),
+    .dft_sh_we_rxph (dft_sh_we_rxph),
+    .dft_sh_we_thu  (dft_sh_we_thu),
+    .dft_sh_we_thl  (dft_sh_we_thl),
+    .dft_sh_we_txph (dft_sh_we_txph),
+    .dft_sh_rxph    (dft_sh_rxph),
+    .dft_rollback   (dft_rollback),
+    .q_count        (u_ctl.q_count_q)
+);
