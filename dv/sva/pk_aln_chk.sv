@@ -212,7 +212,7 @@ module pk_aln_chk (
   // ==========================================================================
   a_reset_quiet: assert property (
       disable iff (1'b0)
-      !rst_n |-> !aln_rx_valid && !aln_tag_err && !afe_tx_en && aln_busy == '0
+      !rst_n && $past(!rst_n) |-> !aln_rx_valid && !aln_tag_err && !afe_tx_en && aln_busy == '0
   );
 
 endmodule

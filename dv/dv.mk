@@ -1,0 +1,164 @@
+# ============================================================================
+# dv.mk : testbench builds and test runs
+# ============================================================================
+# Run from the repository root: make -f dv/dv.mk test
+
+DV_TOP      ?= pk_slice
+DV_FILELIST ?= rtl/pk_slice.f
+DV_BUILD    ?= build/dv
+DV_SIM      ?= verilator
+DV_TIMEOUT  ?= 600
+DV_JOBS     ?= $(shell nproc)
+DV_CFLAGS   ?= -O2 -std=c++17
+DV_VFLAGS   ?=
+DV_TRACE    ?= 0
+
+include tools/flow.mk
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+DV_TB      := dv/tb
+DV_MODELS  := $(DV_TB)/code.cpp $(DV_TB)/channel.cpp $(DV_TB)/dram.cpp
+DV_SRCS    := $(DV_MODELS) \
+              $(DV_TB)/apb.cpp $(DV_TB)/ctrl.cpp $(DV_TB)/harness.cpp \
+              $(DV_TB)/tlm.cpp $(DV_TB)/tests.cpp $(DV_TB)/tests_upd.cpp \
+              $(DV_TB)/main.cpp
+DV_HDRS    := $(wildcard $(DV_TB)/*.h) sw/pk_regs.h
+DV_SVA     := dv/sva/pk_slice_chk.sv
+DV_RTL     := $(wildcard rtl/*.v rtl/wrap/*.v rtl/include/*.vh) $(DV_FILELIST)
+
+# The second code table replaces the include file in a build of its own.
+DV_ALT_DIR := dv/tests/cases/alt_code
+DV_ALT_VH  := $(DV_ALT_DIR)/pk_code.vh
+
+# ----------------------------------------------------------------------------
+# Test list, name.seed
+# ----------------------------------------------------------------------------
+include dv/tb/tests_upd.mk
+
+DV_TESTS ?= \
+  models.1 \
+  smoke.1 \
+  codec_exhaustive.1 \
+  codec_exhaustive_alt.1 \
+  align_positions.1 \
+  traffic.1 traffic.2 traffic.3 \
+  errors_exact.1 \
+  reset_mid_traffic.1 \
+  random_init.11 random_init.12 random_init.13 \
+  min_wrlat.1 \
+  edc_busy.1 \
+  train_accuracy.1 train_accuracy.2 train_accuracy.3 train_accuracy.4 \
+  train_accuracy.5 train_accuracy.6 train_accuracy.7 train_accuracy.8 \
+  dead_lane.1 \
+  train_restart.1 \
+  refresh_during_training.1 \
+  write_wrap.1 \
+  $(DV_TESTS_UPD)
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+# Flops and memories start from random values, so no test relies on an
+# initial value that the RTL does not reset.
+ifeq ($(DV_SIM),verilator)
+DV_VERILATE := verilator
+else ifeq ($(DV_SIM),simulator)
+DV_VERILATE := $(SIM_VERILATE)
+else
+$(error dv.mk: DV_SIM must be verilator or simulator, not $(DV_SIM))
+endif
+
+DV_OBJ     := $(DV_BUILD)/obj_$(DV_SIM)
+DV_ALT_OBJ := $(DV_BUILD)/obj_$(DV_SIM)_alt
+DV_BIN     := $(DV_OBJ)/Vtb
+DV_ALT_BIN := $(DV_ALT_OBJ)/Vtb
+DV_MODEL_BIN := $(DV_BUILD)/model_test
+
+DV_INCS    := -I$(abspath $(DV_TB)) -I$(abspath sw)
+
+# $(call dv_verilate,OBJ_DIR,EXTRA_FLAGS)
+dv_verilate = $(DV_VERILATE) --cc --exe --build -j $(DV_JOBS) \
+  --top-module $(DV_TOP) \
+  --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style \
+  -Mdir $(1) -o Vtb \
+  -CFLAGS "$(DV_CFLAGS) $(DV_INCS)" \
+  $(if $(filter 1,$(DV_TRACE)),--trace-fst,) \
+  $(2) lint/verilator.vlt -F $(DV_FILELIST) \
+  $(DV_SVA) $(abspath $(DV_SRCS)) $(DV_VFLAGS)
+
+# The generated makefile does not follow the testbench headers, so the
+# testbench objects are removed before every build.
+DV_TB_OBJS = $(notdir $(DV_SRCS:.cpp=.o))
+
+$(DV_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS)
+	@mkdir -p $(DV_OBJ)
+	@rm -f $(addprefix $(DV_OBJ)/,$(DV_TB_OBJS))
+	$(call dv_verilate,$(DV_OBJ),) > $(DV_BUILD)/build_$(DV_SIM).log 2>&1 || \
+	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM).log; exit 1; }
+
+$(DV_ALT_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS) $(DV_ALT_VH)
+	@mkdir -p $(DV_ALT_OBJ)
+	@rm -f $(addprefix $(DV_ALT_OBJ)/,$(DV_TB_OBJS))
+	$(call dv_verilate,$(DV_ALT_OBJ),+incdir+$(DV_ALT_DIR)) \
+	  > $(DV_BUILD)/build_$(DV_SIM)_alt.log 2>&1 || \
+	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM)_alt.log; exit 1; }
+
+$(DV_MODEL_BIN): $(DV_MODELS) $(DV_TB)/model_test.cpp $(DV_HDRS)
+	@mkdir -p $(DV_BUILD)
+	$(CXX) $(DV_CFLAGS) $(DV_INCS) -o $@ $(DV_MODELS) $(DV_TB)/model_test.cpp
+
+# ----------------------------------------------------------------------------
+# Test runs
+# ----------------------------------------------------------------------------
+# Each run writes its log and a status file holding pass, fail or timeout,
+# and the summary line counts the files. A run passes only by exiting 0, so
+# an error, an assertion or the harness's cycle watchdog each fail it. A
+# binary that did not build leaves its runs failed.
+DV_RESULTS := $(DV_BUILD)/results
+DV_LOGS    := $(DV_BUILD)/logs
+DV_STATUS  := $(addprefix $(DV_RESULTS)/,$(addsuffix .status,$(DV_TESTS)))
+
+dv_name = $(basename $(1))
+dv_seed = $(patsubst .%,%,$(suffix $(1)))
+dv_bin  = $(if $(filter %_alt,$(call dv_name,$(1))),$(DV_ALT_BIN),$(DV_BIN))
+dv_env  = $(if $(filter %_alt,$(call dv_name,$(1))),env PK_CODE_VH=$(abspath $(DV_ALT_VH)),)
+dv_cmd  = $(if $(filter models,$(call dv_name,$(1))),$(DV_MODEL_BIN), \
+  $(call dv_env,$(1)) $(call dv_bin,$(1)) +test=$(call dv_name,$(1)) \
+  +verilator+rand+reset+2 +verilator+seed+$(call dv_seed,$(1)) +seed=$(call dv_seed,$(1)))
+
+.PHONY: test build run FORCE
+
+test:
+	@mkdir -p $(DV_BUILD)
+	@rm -rf $(DV_RESULTS)
+	@$(MAKE) -f dv/dv.mk --no-print-directory -k -j $(DV_JOBS) build || true
+	@$(MAKE) -f dv/dv.mk --no-print-directory -j $(DV_JOBS) run
+
+build: $(DV_BIN) $(DV_ALT_BIN) $(DV_MODEL_BIN)
+
+run: $(DV_STATUS)
+	@pass=0; fail=0; \
+	for status in $(DV_STATUS); do \
+	  if [ "$$(cat $$status 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+$(DV_RESULTS)/%.status: FORCE
+	@mkdir -p $(DV_RESULTS) $(DV_LOGS)
+	@rm -f $@
+	@rc=0; \
+	timeout --kill-after=10 $(DV_TIMEOUT) $(call dv_cmd,$*) > $(DV_LOGS)/$*.log 2>&1 || rc=$$?; \
+	case $$rc in \
+	  0)   status=pass ;; \
+	  124) status=timeout ;; \
+	  *)   status=fail ;; \
+	esac; \
+	echo $$status > $@; \
+	printf '%-8s %-28s %s\n' $$status $(call dv_name,$*) "seed $(call dv_seed,$*)"
+
+FORCE:

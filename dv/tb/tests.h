@@ -1,0 +1,38 @@
+// ============================================================================
+// tests.h : test registry
+// ============================================================================
+#ifndef PK_TB_TESTS_H
+#define PK_TB_TESTS_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace pk {
+
+class Harness;
+
+struct TestArgs {
+  std::string name;
+  uint64_t    seed = 1;
+};
+
+// A test returns its error count
+using TestFunction = int (*)(const TestArgs&);
+
+struct TestInfo {
+  const char*  name;
+  TestFunction function;
+  bool         breaks_controller_rules;
+};
+
+const std::vector<TestInfo>& tests();
+const std::vector<TestInfo>& upd_tests();
+const TestInfo*              find_test(const std::string& name);
+int                          run_test(const TestInfo& test, const TestArgs& args);
+
+void set_command_args(int argc, const char** argv);
+
+}  // namespace pk
+
+#endif
