@@ -1,0 +1,2480 @@
+// ============================================================================
+// tests_upd.cpp : update, rollback, retrain and monitor tests
+// ============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "Vpk_slice.h"
+#include "ctrl.h"
+#include "harness.h"
+#include "pk_regs.h"
+#include "tests.h"
+#include "tlm.h"
+
+namespace pk {
+
+const std::vector<TestInfo>& upd_tests();
+
+namespace {
+
+constexpr uint32_t kAllRx        = (1u << kRxLanes) - 1;
+constexpr uint32_t kAllTx        = (1u << kTxLanes) - 1;
+constexpr uint32_t kEdcMask      = 3u << kDqLanes;
+constexpr uint32_t kIrqAll       = 0x7FFu;
+constexpr int      kTypeTrack    = 0;
+constexpr int      kTypeRetrain  = 1;
+constexpr int      kRetrainBound = 1024;  // clocks from an alarm crossing
+
+// ============================================================================
+// Port watch
+// ============================================================================
+struct Request {
+  int64_t rise      = -1;
+  int64_t fall      = -1;  // first clock with the request low
+  int64_t grant     = -1;  // first clock with request and acknowledge high
+  int64_t last_cmd  = -1;  // controller's last command before the grant
+  int     last_op   = 0;
+  int64_t first_cmd = -1;  // and its first from the fall on
+  int     type      = 0;
+
+  bool done() const { return fall >= 0; }
+  bool granted() const { return grant >= 0; }
+  int  blocked() const {
+    return (last_cmd >= 0 && first_cmd >= 0) ? static_cast<int>(first_cmd - last_cmd) : -1;
+  }
+  // Idle time of the controller before the request is not the window's
+  int blocked_from_rise() const {
+    return first_cmd >= 0 ? static_cast<int>(first_cmd - std::max(last_cmd, rise - 1)) : -1;
+  }
+};
+
+struct CodeChange {
+  int64_t  clock;
+  uint32_t rx;
+  uint32_t tx;
+};
+
+// Settle margin of one burst: first sampled interval less the lane's last
+// AFE change
+struct SettleStats {
+  uint64_t bursts = 0;
+  int64_t  least  = INT64_MAX;
+  int64_t  at     = -1;
+};
+
+// Records the handshake, AFE changes and commands in every clock, and checks
+// the in-flight rule for commands still in the command delay. The harness
+// tracks a burst from the clock it reaches the DRAM port, so an AFE change
+// between the issue clock and that clock is checked here.
+class Watch {
+ public:
+  // Requests are kept in place, so a test may hold a pointer to one while the
+  // clock runs on.
+  explicit Watch(Harness& h) : h_(h) {
+    requests.reserve(1 << 16);
+    last_rx_.fill(-1000000);
+    last_tx_.fill(-1000000);
+    h.add_monitor([this] { step(); });
+  }
+
+  std::vector<Request>    requests;
+  std::vector<CodeChange> changes;
+  std::vector<int64_t>    stray_acks;    // acknowledge high outside a release tail
+  std::vector<int64_t>    ctrl_refs;     // DFI clocks of controller REF
+  std::vector<int64_t>    slice_refs;    // DRAM clocks of slice REF
+  std::vector<int64_t>    rdtr;          // DRAM clocks of RDTR
+  std::vector<int64_t>    dfi_commands;  // kept only while record_commands is set
+  SettleStats             settle_rd, settle_rdtr, settle_wr;
+  uint64_t                delayed_checks = 0;
+  int                     ack_latency    = 4;
+  bool                    record_commands = false;
+  std::function<void(const Request&)> on_rise;
+
+  int count(int type, int64_t from = 0) const {
+    int n = 0;
+    for (const auto& r : requests) n += (r.type == type && r.rise >= from) ? 1 : 0;
+    return n;
+  }
+  const Request* last(int type) const {
+    for (auto it = requests.rbegin(); it != requests.rend(); ++it) {
+      if (it->type == type) return &*it;
+    }
+    return nullptr;
+  }
+  // Lanes whose RX codes changed in (from, to]
+  uint32_t rx_changed(int64_t from, int64_t to) const {
+    uint32_t lanes = 0;
+    for (auto it = changes.rbegin(); it != changes.rend() && it->clock > from; ++it) {
+      if (it->clock <= to) lanes |= it->rx;
+    }
+    return lanes;
+  }
+
+ private:
+  struct Masks {
+    uint32_t rx = 0;
+    uint32_t tx = 0;
+  };
+  struct Pending {
+    int      op;
+    int64_t  due;  // last sampled interval
+    std::array<int64_t, kRxLanes> first{};
+    uint32_t lanes;
+  };
+
+  void step();
+  void check_delayed(int op, int64_t clock);
+  void settle_due(int64_t clock);
+
+  Harness&                  h_;
+  std::array<Masks, 64>     masks_{};
+  std::array<int64_t, kRxLanes> last_rx_{};
+  std::array<int64_t, kTxLanes> last_tx_{};
+  std::deque<int64_t>       ctrl_ref_pending_;
+  std::deque<Pending>       pending_;
+  int64_t                   last_cmd_ = -1;
+  int                       last_op_  = 0;
+  bool                      req_q_    = false;
+  bool                      ack_q_    = false;
+  bool                      tail_     = false;
+};
+
+void Watch::step() {
+  if (h_.in_reset()) {
+    req_q_ = ack_q_ = tail_ = false;
+    pending_.clear();
+    return;
+  }
+  Vpk_slice&      top   = h_.dut();
+  const int64_t   clock = static_cast<int64_t>(h_.now());
+  const AfeCodes& codes = h_.codes();
+
+  // AFE code changes
+  Masks           mask;
+  const AfeCodes* before = h_.codes_at(clock - 1);
+  if (before) {
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      if (!codes.rx_equal(*before, lane)) {
+        mask.rx |= 1u << lane;
+        last_rx_[lane] = clock;
+      }
+    }
+    for (int lane = 0; lane < kTxLanes; ++lane) {
+      if (!codes.tx_equal(*before, lane)) {
+        mask.tx |= 1u << lane;
+        last_tx_[lane] = clock;
+      }
+    }
+  }
+  masks_[clock & 63] = mask;
+  if (mask.rx || mask.tx) changes.push_back({clock, mask.rx, mask.tx});
+
+  // Handshake
+  const bool req = h_.phyupd_req();
+  const bool ack = top.dfi_phyupd_ack;
+  if (req && !req_q_ && requests.size() < requests.capacity()) {
+    Request r;
+    r.rise = clock;
+    r.type = h_.phyupd_type();
+    requests.push_back(r);
+    if (on_rise) on_rise(requests.back());
+  }
+  if (req && ack && !requests.empty() && requests.back().grant < 0) {
+    requests.back().grant    = clock;
+    requests.back().last_cmd = last_cmd_;
+    requests.back().last_op  = last_op_;
+  }
+  if (!req && req_q_ && !requests.empty()) {
+    requests.back().fall = clock;
+    tail_                = requests.back().granted() && ack_q_;
+  }
+  if (!ack) tail_ = false;
+  if (!req && ack) {
+    bool in_tail = tail_ && !requests.empty() && clock - requests.back().fall < ack_latency;
+    if (!in_tail) stray_acks.push_back(clock);
+  }
+  req_q_ = req;
+  ack_q_ = ack;
+
+  // Controller commands
+  if (top.dfi_cmd_valid && top.dfi_cmd_op != kOpNop && top.dfi_cmd_op != 7) {
+    last_cmd_ = clock;
+    last_op_  = top.dfi_cmd_op;
+    if (record_commands) dfi_commands.push_back(clock);
+    if (top.dfi_cmd_op == kOpRef) {
+      ctrl_refs.push_back(clock);
+      ctrl_ref_pending_.push_back(clock);
+    }
+    if (!requests.empty()) {
+      Request& r = requests.back();
+      if (r.done() && r.first_cmd < 0 && clock >= r.fall) r.first_cmd = clock;
+    }
+  }
+
+  // DRAM command port
+  const int delay = h_.timing().dfi_to_dram();
+  while (!ctrl_ref_pending_.empty() && ctrl_ref_pending_.front() < clock - delay) {
+    ctrl_ref_pending_.pop_front();
+  }
+  if (top.dram_cmd_valid) {
+    int op = top.dram_cmd_op;
+    if (op == kOpRef) {
+      bool from_ctrl = !ctrl_ref_pending_.empty() && ctrl_ref_pending_.front() == clock - delay;
+      if (from_ctrl) ctrl_ref_pending_.pop_front();
+      else slice_refs.push_back(clock);
+    }
+    if (op == kOpRdtr) rdtr.push_back(clock);
+    if (op == kOpRd || op == kOpRdtr || op == kOpWr || op == kOpWrtr) check_delayed(op, clock);
+  }
+  settle_due(clock);
+}
+
+void Watch::check_delayed(int op, int64_t clock) {
+  const SliceTiming& timing = h_.timing();
+  const int          rl     = h_.dram().rl();
+  const int          wl     = h_.dram().wl();
+  const int64_t      issue  = clock - timing.cmd_delay;  // entry to the command delay
+  const AfeCodes&    codes  = h_.codes();
+  uint32_t           rx = 0, tx = 0;
+  int64_t            settle_from = INT64_MAX;
+
+  if (op == kOpRd || op == kOpRdtr) {
+    rx = kAllRx;
+    Pending burst{op, 0, {}, kAllRx};
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      int64_t first = h_.channel().rx_sample_of(lane, 40 * (clock + rl), codes.rx_pi[lane]) / 40;
+      int64_t last  = h_.channel().rx_sample_of(lane, 40 * (clock + rl) + 39, codes.rx_pi[lane]) / 40;
+      burst.first[lane] = first;
+      burst.due         = std::max(burst.due, last);
+      settle_from       = std::min(settle_from, first - timing.settle + 1);
+    }
+    pending_.push_back(burst);
+  } else {
+    tx = kAllTx;
+    if (op == kOpWr) rx = kEdcMask;
+    int64_t word = clock + wl - 1;
+    settle_from  = word - timing.settle + 1;
+    Pending burst{op, word, {}, 0};
+    for (int lane = 0; lane < kTxLanes; ++lane) burst.first[lane] = word;
+    pending_.push_back(burst);
+  }
+
+  ++delayed_checks;
+  int64_t from = std::max(std::min(issue + 1, settle_from), clock - 63);
+  for (int64_t at = from; at < clock; ++at) {
+    const Masks& m = masks_[at & 63];
+    if ((m.rx & rx) || (m.tx & tx)) {
+      static const char* names[] = {"NOP", "RD", "WR", "REF", "MRW", "RDTR", "WRTR", "7"};
+      h_.fail("in-flight: AFE code changed in clock %lld (rx 0x%05x, tx 0x%04x) under the %s that "
+              "entered the command delay in clock %lld and reached the DRAM port in %lld",
+              static_cast<long long>(at), m.rx & rx, m.tx & tx, names[op & 7],
+              static_cast<long long>(issue), static_cast<long long>(clock));
+    }
+  }
+}
+
+void Watch::settle_due(int64_t clock) {
+  while (!pending_.empty() && pending_.front().due <= clock) {
+    const Pending& burst = pending_.front();
+    SettleStats&   stats = burst.op == kOpRd ? settle_rd
+                           : burst.op == kOpRdtr ? settle_rdtr
+                                                 : settle_wr;
+    ++stats.bursts;
+    int lanes = burst.op == kOpRd || burst.op == kOpRdtr ? kRxLanes : kTxLanes;
+    for (int lane = 0; lane < lanes; ++lane) {
+      int64_t changed = lanes == kRxLanes ? last_rx_[lane] : last_tx_[lane];
+      if (changed > burst.first[lane]) continue;  // later changes are the harness's
+      int64_t margin = burst.first[lane] - changed;
+      if (margin < stats.least) {
+        stats.least = margin;
+        stats.at    = burst.first[lane];
+      }
+    }
+    pending_.pop_front();
+  }
+}
+
+// ============================================================================
+// Monitor reference
+// ============================================================================
+// Two copies of the transaction-level monitor: one keeps the exact counters
+// since the last MON_CLEAR, the other the windows since the last retrain,
+// which clears them. The bucket phase is not tied to any port event, so a
+// test that needs exact windows measures it first.
+class MonitorRef {
+ public:
+  explicit MonitorRef(const tlm::MonitorConfig& config = tlm::MonitorConfig()) {
+    configure(config);
+  }
+
+  void configure(const tlm::MonitorConfig& config) {
+    config_ = config;
+    exact_.configure(config);
+    window_ = tlm::Monitor(config);
+    window_.set_dead(dead_);
+  }
+  void set_dead(uint32_t mask) {
+    dead_ = mask;
+    window_.set_dead(mask);
+    exact_.set_dead(mask);
+  }
+  void set_phase(int64_t phase) { phase_ = phase; }
+  int64_t bucket() const { return int64_t(1) << config_.bucket_log2; }
+  int64_t phase() const { return phase_; }
+
+  // Clocks from the last bucket boundary at or before a clock
+  int64_t into_bucket(int64_t clock) const {
+    int64_t b = bucket();
+    return ((clock - phase_) % b + b) % b;
+  }
+
+  void read_errors(const tlm::BurstDecode& want, int64_t clock) {
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      exact_.illegal(lane, want.illegal[lane], at(clock));
+      window_.illegal(lane, want.illegal[lane], at(clock));
+    }
+    for (int group = 0; group < kGroups; ++group) {
+      if (!want.crc_fail[group]) continue;
+      exact_.crc_read_fail(group, at(clock));
+      window_.crc_read_fail(group, at(clock));
+    }
+    note_crossing(clock);
+  }
+  void write_crc(int group, int64_t clock) {
+    exact_.crc_write_fail(group, at(clock));
+    window_.crc_write_fail(group, at(clock));
+    note_crossing(clock);
+  }
+  void advance(int64_t clock) {
+    window_.advance(at(clock));
+    wanted_ = window_.retrain_wanted();
+  }
+  void clear_windows(int64_t clock) {
+    window_ = tlm::Monitor(config_);
+    window_.set_dead(dead_);
+    window_.advance(at(clock));
+    wanted_   = false;
+    crossing_ = -1;
+  }
+  void clear_counters() { exact_.clear_counters(); }
+
+  const tlm::Monitor& exact() const { return exact_; }
+  const tlm::Monitor& window() const { return window_; }
+  int64_t crossing() const { return crossing_; }
+  void    rearm() { crossing_ = -1; }
+
+ private:
+  static constexpr uint64_t kBase = uint64_t(1) << 40;
+  uint64_t at(int64_t clock) const { return kBase + static_cast<uint64_t>(clock - phase_); }
+  void note_crossing(int64_t clock) {
+    bool wanted = window_.retrain_wanted();
+    if (wanted && !wanted_ && crossing_ < 0) crossing_ = clock;
+    wanted_ = wanted;
+  }
+
+  tlm::MonitorConfig config_;
+  tlm::Monitor       exact_;
+  tlm::Monitor       window_;
+  uint32_t           dead_     = 0;
+  int64_t            phase_    = 0;
+  int64_t            crossing_ = -1;
+  bool               wanted_   = false;
+};
+
+// ============================================================================
+// Error injection
+// ============================================================================
+struct PairPlan {
+  std::map<std::pair<int, int>, std::pair<uint8_t, uint8_t>> pairs;  // (lane, pair) -> codes
+};
+
+// Places planned pairs into controller reads and corrupts returned write CRC
+// words through the channel, and checks each such burst against the codec
+// model. Errors reach the monitor reference at the clock the controller sees
+// the burst, or for a write CRC at the clock such a read would return.
+class Injector {
+ public:
+  Injector(Harness& h, Watch& watch, MonitorRef& ref) : h_(h), watch_(watch), ref_(ref) {
+    h.add_monitor([this] { step(); });
+    h.ctrl().read_hook = [this](const ReadReturn& ret) { return read_hook(ret); };
+  }
+
+  std::function<bool(int64_t clock, uint32_t addr, PairPlan& plan)> read_plan;
+  std::function<int(int64_t clock, uint32_t addr)>                  write_plan;  // EDC lane or -1
+  uint32_t ignore_lanes = 0;  // data of these lanes and the error flag are not compared
+
+  uint64_t reads_injected  = 0;
+  uint64_t writes_injected = 0;
+  uint64_t reads_compared  = 0;
+  uint64_t injected_closed = 0;  // injected bursts that met a closed or unsettled eye
+  uint64_t rechecked       = 0;  // reads the controller left unchecked, compared here
+
+  // Nominal clock at which the slice sees errors of a command on the DRAM port
+  int64_t read_event(int64_t dram_clock) const {
+    return dram_clock - h_.timing().dfi_to_dram() + h_.ctrl().rdlat();
+  }
+  int64_t write_event(int64_t dram_clock) const {
+    const SliceTiming& t = h_.timing();
+    return read_event(dram_clock + t.wl + t.wcrcl - t.rl);
+  }
+  bool idle() const { return planned_.empty() && write_events_.empty(); }
+
+ private:
+  void step();
+  bool read_hook(const ReadReturn& ret);
+  bool settled_open(const ReadReturn& ret) const;
+  void inject(int64_t dram_ui, const PairPlan& plan);
+
+  Harness&                          h_;
+  Watch&                            watch_;
+  MonitorRef&                       ref_;
+  std::mt19937_64                   rng_{0x5EED};
+  std::map<int64_t, tlm::BurstDecode> planned_;       // DRAM clock of the RD
+  std::multimap<int64_t, int>       write_events_;  // event clock, group
+};
+
+void Injector::inject(int64_t dram_ui, const PairPlan& plan) {
+  for (const auto& entry : plan.pairs) {
+    int     lane = entry.first.first, pair = entry.first.second;
+    int     pi   = h_.codes().rx_pi[lane];
+    int64_t n0   = h_.channel().rx_sample_of(lane, dram_ui + 2 * pair, pi);
+    int64_t n1   = h_.channel().rx_sample_of(lane, dram_ui + 2 * pair + 1, pi);
+    h_.channel().inject_rx(lane, n0, entry.second.first);
+    h_.channel().inject_rx(lane, n1, entry.second.second);
+  }
+}
+
+void Injector::step() {
+  if (h_.in_reset()) return;
+  Vpk_slice&    top   = h_.dut();
+  const int64_t clock = static_cast<int64_t>(h_.now());
+
+  if (top.dram_cmd_valid && top.dram_cmd_op == kOpRd && read_plan) {
+    PairPlan plan;
+    uint32_t addr = top.dram_cmd_addr;
+    if (read_plan(clock, addr, plan) && !plan.pairs.empty()) {
+      std::array<Symbols, kRxLanes> rx = tlm::read_symbols(h_.dram().read_memory(addr));
+      for (const auto& entry : plan.pairs) {
+        rx[entry.first.first][2 * entry.first.second]     = entry.second.first;
+        rx[entry.first.first][2 * entry.first.second + 1] = entry.second.second;
+      }
+      planned_[clock] = tlm::decode_burst(rx);
+      inject(40 * (clock + h_.timing().rl), plan);
+      ++reads_injected;
+    }
+  }
+
+  if (top.dram_cmd_valid && top.dram_cmd_op == kOpWr && write_plan) {
+    uint32_t addr = top.dram_cmd_addr;
+    int      lane = h_.ctrl().written(addr) ? write_plan(clock, addr) : -1;
+    if (lane >= kDqLanes) {
+      const LineCode& code  = LineCode::shared();
+      int             group = lane - kDqLanes;
+      const Burst&    data  = h_.ctrl().memory(addr);
+      Symbols         edc   = tlm::encode_lane(code.edc_word(&data[kGroupDq * group]));
+      int             pair  = static_cast<int>(rng_() % kPairs);
+      int             value = code.pair_value(edc[2 * pair], edc[2 * pair + 1]);
+      int             other = (value + 1 + static_cast<int>(rng_() % 7)) & 7;
+      PairPlan        plan;
+      plan.pairs[{lane, pair}] = {code.pair_first(other), code.pair_second(other)};
+      const SliceTiming& t     = h_.timing();
+      inject(40 * (clock + t.wl + t.wcrcl), plan);
+      write_events_.emplace(write_event(clock), group);
+      ++writes_injected;
+    }
+  }
+
+  while (!write_events_.empty() && write_events_.begin()->first <= clock) {
+    ref_.write_crc(write_events_.begin()->second, clock);
+    write_events_.erase(write_events_.begin());
+  }
+  while (!planned_.empty() && planned_.begin()->first < clock - 200) {
+    h_.fail("inject: injected RD of DRAM clock %lld never returned",
+            static_cast<long long>(planned_.begin()->first));
+    planned_.erase(planned_.begin());
+  }
+}
+
+// The controller judges the settle time by the channel's state when the burst
+// returns, so a read sampled just before a swap counts as unsettled. Such a
+// read is judged here from the AFE codes and changes of its own interval.
+bool Injector::settled_open(const ReadReturn& ret) const {
+  int64_t         interval = ret.dram_clock + h_.timing().rl;
+  const AfeCodes* codes    = h_.codes_at(interval);
+  if (!codes) return false;
+  uint32_t unsettled = watch_.rx_changed(interval - h_.timing().settle, interval + 1);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    if (((h_.eye_mask() | ignore_lanes) >> lane) & 1u) continue;
+    if (((unsettled >> lane) & 1u) || !h_.rx_open(lane, *codes)) return false;
+  }
+  return true;
+}
+
+bool Injector::read_hook(const ReadReturn& given) {
+  ReadReturn ret = given;
+  if (!ret.eye_open && ret.known && settled_open(ret)) {
+    ret.eye_open = true;
+    ++rechecked;
+    if (!ignore_lanes && planned_.find(ret.dram_clock) == planned_.end()) {
+      for (int lane = 0; lane < kDqLanes; ++lane) {
+        h_.check(ret.data[lane] == ret.expected[lane],
+                 "read of 0x%x (RD at %lld) lane %d data 0x%015llx, written 0x%015llx", ret.addr,
+                 static_cast<long long>(ret.issue), lane,
+                 static_cast<unsigned long long>(ret.data[lane]),
+                 static_cast<unsigned long long>(ret.expected[lane]));
+      }
+      h_.check(!ret.err, "dfi_rddata_err on a clean read of 0x%x (RD at %lld)", ret.addr,
+               static_cast<long long>(ret.issue));
+      return true;
+    }
+  }
+  auto it = planned_.find(ret.dram_clock);
+  if (it == planned_.end()) {
+    if (!ignore_lanes) return false;
+    if (!ret.known || !ret.eye_open) return true;
+    ++reads_compared;
+    for (int lane = 0; lane < kDqLanes; ++lane) {
+      if ((ignore_lanes >> lane) & 1u) continue;
+      h_.check(ret.data[lane] == ret.expected[lane],
+               "read of 0x%x (RD at %lld) lane %d data 0x%015llx, written 0x%015llx", ret.addr,
+               static_cast<long long>(ret.issue), lane,
+               static_cast<unsigned long long>(ret.data[lane]),
+               static_cast<unsigned long long>(ret.expected[lane]));
+    }
+    return true;
+  }
+
+  const tlm::BurstDecode& want = it->second;
+  if (!ret.eye_open) ++injected_closed;
+  if (ret.eye_open) {
+    ++reads_compared;
+    for (int lane = 0; lane < kDqLanes; ++lane) {
+      if ((ignore_lanes >> lane) & 1u) continue;
+      h_.check(ret.data[lane] == want.data[lane],
+               "injected read of 0x%x (RD at %lld) lane %d data 0x%015llx, codec model 0x%015llx",
+               ret.addr, static_cast<long long>(ret.issue), lane,
+               static_cast<unsigned long long>(ret.data[lane]),
+               static_cast<unsigned long long>(want.data[lane]));
+    }
+    if (!ignore_lanes) {
+      h_.check(ret.err == want.error, "injected read of 0x%x (RD at %lld) dfi_rddata_err %d, model %d",
+               ret.addr, static_cast<long long>(ret.issue), ret.err, want.error);
+    }
+  }
+  ref_.read_errors(want, ret.clock);
+  planned_.erase(it);
+  return true;
+}
+
+// ============================================================================
+// Bench
+// ============================================================================
+HarnessConfig upd_config(const TestArgs& args) {
+  HarnessConfig config;
+  config.seed         = args.seed;
+  config.channel.seed = args.seed;
+  return config;
+}
+
+struct Bench {
+  explicit Bench(const TestArgs& args)
+      : h(upd_config(args)), watch(h), inject(h, watch, ref), rng(args.seed * 7919 + 11) {}
+
+  Harness         h;
+  Watch           watch;
+  MonitorRef      ref;
+  Injector        inject;
+  std::mt19937_64 rng;
+
+  Apb&        apb() { return h.apb(); }
+  Controller& ctrl() { return h.ctrl(); }
+  int64_t     now() const { return static_cast<int64_t>(h.now()); }
+};
+
+// Reset, timing and a restore at the channel's centres
+void bring_up(Bench& b, bool tracking = false) {
+  b.h.reset();
+  b.h.program_timing();
+  if (!tracking) b.h.disable_tracking();
+  b.h.restore_analytic();
+  b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
+}
+
+void set_phyupd(Bench& b, int timeout, int deadline, int ack_latency) {
+  b.apb().wr(PK_REG_PHYUPD, PK_PHYUPD(timeout, deadline, ack_latency));
+  b.ctrl().config().resp_timeout = timeout;
+  b.ctrl().config().ack_latency  = ack_latency;
+  b.watch.ack_latency            = ack_latency;
+}
+
+void set_phyupd_time(Bench& b, int backoff, int min_interval) {
+  b.apb().wr(PK_REG_PHYUPD_TIME, PK_PHYUPD_TIME(backoff, min_interval));
+}
+
+void set_monitor(Bench& b, int bucket_log2, uint32_t lane_level, uint32_t slice_level,
+                 bool alarm_en = true) {
+  b.apb().wr(PK_REG_MON_CFG, PK_MON_CFG(bucket_log2, alarm_en ? 1 : 0));
+  b.apb().wr(PK_REG_LANE_ALARM, lane_level);
+  b.apb().wr(PK_REG_SLICE_ALARM, slice_level);
+  tlm::MonitorConfig config;
+  config.bucket_log2 = bucket_log2;
+  config.alarm_en    = alarm_en;
+  config.lane_level  = lane_level;
+  config.slice_level = slice_level;
+  b.ref.configure(config);
+}
+
+uint32_t irq_status(Bench& b) { return b.apb().rd(PK_REG_IRQ_STATUS); }
+void     clear_irq(Bench& b, uint32_t bits = 0xFFFFFFFFu) { b.apb().wr(PK_REG_IRQ_STATUS, bits); }
+int      retrain_state(Bench& b) {
+  return static_cast<int>((b.apb().rd(PK_REG_STATUS) >> PK_STATUS_RETRAIN_LSB) & 3u);
+}
+
+// Waits for a request of the type that rises after `from`
+const Request* wait_rise(Bench& b, int type, int64_t from, uint64_t limit) {
+  auto found = [&]() -> const Request* {
+    for (auto it = b.watch.requests.rbegin(); it != b.watch.requests.rend(); ++it) {
+      if (it->rise < from) break;
+      if (it->type == type) return &*it;
+    }
+    return nullptr;
+  };
+  b.h.run_until([&] { return found() != nullptr; }, limit);
+  return found();
+}
+
+// Runs a granted retrain to its end, then takes the new latencies
+bool finish_retrain(Bench& b, const char* test, uint64_t limit = 400000) {
+  const Request* r = b.watch.last(kTypeRetrain);
+  if (!b.h.check(r != nullptr, "%s: no retrain request to finish", test)) return false;
+  size_t index = static_cast<size_t>(r - b.watch.requests.data());
+  bool   done  = b.h.run_until([&] { return b.watch.requests[index].done(); }, limit);
+  if (!b.h.check(done, "%s: retrain from clock %lld not finished within %llu clocks", test,
+                 static_cast<long long>(b.watch.requests[index].rise),
+                 static_cast<unsigned long long>(limit))) {
+    return false;
+  }
+  const Request& req = b.watch.requests[index];
+  b.h.check(req.granted(), "%s: retrain request of clock %lld fell without a grant", test,
+            static_cast<long long>(req.rise));
+  b.ref.clear_windows(req.fall);
+  b.h.note("%s: retrain granted at %lld, request fell at %lld (%lld clocks)", test,
+           static_cast<long long>(req.grant), static_cast<long long>(req.fall),
+           static_cast<long long>(req.fall - req.grant));
+  b.h.read_latency();
+  return req.granted();
+}
+
+// No request of the type rose in [from, now)
+void check_no_request(Bench& b, int type, int64_t from, const char* test, const char* when) {
+  for (const auto& r : b.watch.requests) {
+    if (r.type == type && r.rise >= from) {
+      b.h.fail("%s: request of type %d at clock %lld %s", test, type,
+               static_cast<long long>(r.rise), when);
+    }
+  }
+}
+
+// Last controller REF issued after a clock, or -1
+int64_t ref_after(const Bench& b, int64_t clock) {
+  for (auto it = b.watch.ctrl_refs.rbegin(); it != b.watch.ctrl_refs.rend(); ++it) {
+    if (*it <= clock) break;
+    if (std::next(it) == b.watch.ctrl_refs.rend() || *std::next(it) <= clock) return *it;
+  }
+  return -1;
+}
+
+// Runs until the first controller refresh gap after a clock has ended
+bool wait_gap_end(Bench& b, int64_t after, uint64_t limit) {
+  const int trfc = b.h.timing().trfc;
+  return b.h.run_until(
+      [&] {
+        int64_t ref = ref_after(b, after);
+        return ref >= 0 && b.now() > ref + trfc;
+      },
+      limit);
+}
+
+// ============================================================================
+// Lane settings
+// ============================================================================
+uint32_t rx_word(const LaneRestore& s) { return PK_LN_RX(s.read_phase, s.upper, s.lower); }
+
+bool lane_open(Bench& b, int lane, const LaneRestore& s) {
+  Channel& ch = b.h.channel();
+  if (!ch.rx_open(lane, s.read_phase, b.h.timing().rl, b.h.restored_gate(), s.upper, s.lower)) {
+    return false;
+  }
+  return lane >= kTxLanes || ch.tx_open(lane, s.write_phase);
+}
+
+// A setting near the restored centre at which the eye is still open
+LaneRestore open_setting(Bench& b, int lane, int phase_steps, int codes) {
+  const LaneRestore& centre = b.h.restored()[lane];
+  for (int attempt = 0; attempt < 40; ++attempt) {
+    int         scale = attempt < 20 ? 1 : 2;
+    LaneRestore s     = centre;
+    auto draw = [&](int span) {
+      span = std::max(0, span / scale);
+      return static_cast<int>(b.rng() % static_cast<uint64_t>(2 * span + 1)) - span;
+    };
+    s.read_phase += draw(phase_steps);
+    s.upper += draw(codes);
+    s.lower += draw(codes);
+    if (lane < kTxLanes) s.write_phase += draw(phase_steps);
+    if (lane_open(b, lane, s)) return s;
+  }
+  return centre;
+}
+
+void apply_codes(AfeCodes& codes, int lane, const LaneRestore& s) {
+  codes.rx_pi[lane] = static_cast<uint8_t>(s.read_phase & 63);
+  codes.upper[lane] = static_cast<uint8_t>(s.upper);
+  codes.lower[lane] = static_cast<uint8_t>(s.lower);
+  if (lane < kTxLanes) codes.tx_pi[lane] = static_cast<uint8_t>(s.write_phase & 63);
+}
+
+void write_shadow(Bench& b, int lane, const LaneRestore& s) {
+  b.apb().lane_wr(lane, PK_LN_SHADOW_RX, rx_word(s));
+  if (lane < kTxLanes) b.apb().lane_wr(lane, PK_LN_SHADOW_TX, static_cast<uint32_t>(s.write_phase));
+}
+
+// Live, shadow and previous registers of one lane
+void check_lane_regs(Bench& b, int lane, const LaneRestore& live, const LaneRestore* shadow,
+                     const LaneRestore* previous, const char* test) {
+  Apb&     apb  = b.apb();
+  uint32_t word = apb.lane_rd(lane, PK_LN_LIVE_RX);
+  b.h.check(word == rx_word(live), "%s: lane %d LIVE_RX 0x%08x, expected 0x%08x", test, lane, word,
+            rx_word(live));
+  if (lane < kTxLanes) {
+    uint32_t tx = PK_LN_TX_PHASE(apb.lane_rd(lane, PK_LN_LIVE_TX));
+    b.h.check(tx == static_cast<uint32_t>(live.write_phase), "%s: lane %d LIVE_TX %u, expected %d",
+              test, lane, tx, live.write_phase);
+  }
+  if (shadow) {
+    word = apb.lane_rd(lane, PK_LN_SHADOW_RX);
+    b.h.check(word == rx_word(*shadow), "%s: lane %d SHADOW_RX 0x%08x, expected 0x%08x", test, lane,
+              word, rx_word(*shadow));
+    if (lane < kTxLanes) {
+      uint32_t tx = PK_LN_TX_PHASE(apb.lane_rd(lane, PK_LN_SHADOW_TX));
+      b.h.check(tx == static_cast<uint32_t>(shadow->write_phase),
+                "%s: lane %d SHADOW_TX %u, expected %d", test, lane, tx, shadow->write_phase);
+    }
+  }
+  if (previous) {
+    word = apb.lane_rd(lane, PK_LN_PREV_RX);
+    b.h.check(word == rx_word(*previous), "%s: lane %d PREV_RX 0x%08x, expected 0x%08x", test, lane,
+              word, rx_word(*previous));
+    if (lane < kTxLanes) {
+      uint32_t tx = PK_LN_TX_PHASE(apb.lane_rd(lane, PK_LN_PREV_TX));
+      b.h.check(tx == static_cast<uint32_t>(previous->write_phase),
+                "%s: lane %d PREV_TX %u, expected %d", test, lane, tx, previous->write_phase);
+    }
+  }
+}
+
+// Exact counters all zero
+void check_clean_link(Bench& b, const char* test) {
+  Apb& apb = b.apb();
+  for (uint16_t reg : {PK_REG_CRC_RD0, PK_REG_CRC_RD1, PK_REG_CRC_WR0, PK_REG_CRC_WR1}) {
+    uint32_t value = apb.rd(reg);
+    b.h.check(value == 0, "%s: CRC counter 0x%03x reads %u, expected 0", test, reg, value);
+  }
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t value = apb.lane_rd(lane, PK_LN_ILLEGAL);
+    b.h.check(value == 0, "%s: lane %d ILLEGAL reads %u, expected 0", test, lane, value);
+  }
+}
+
+void report_traffic(Bench& b, const char* test) {
+  Controller& ctrl = b.ctrl();
+  double occupancy = ctrl.owned_clocks() ? double(ctrl.busy_clocks()) / double(ctrl.owned_clocks()) : 0;
+  b.h.note("%s: %llu RD, %llu WR, %llu REF, %llu reads checked, %llu unchecked, occupancy %.2f",
+           test, static_cast<unsigned long long>(ctrl.reads()),
+           static_cast<unsigned long long>(ctrl.writes()),
+           static_cast<unsigned long long>(ctrl.refreshes()),
+           static_cast<unsigned long long>(ctrl.reads_checked()),
+           static_cast<unsigned long long>(ctrl.reads_unchecked()), occupancy);
+  b.h.note("%s: %llu bursts watched, %llu delayed-command checks, %zu requests, %llu swaps, "
+           "%llu withdrawals",
+           test, static_cast<unsigned long long>(b.h.invariant_bursts()),
+           static_cast<unsigned long long>(b.watch.delayed_checks), b.watch.requests.size(),
+           static_cast<unsigned long long>(b.h.update_swaps()),
+           static_cast<unsigned long long>(b.h.update_timeouts()));
+}
+
+// Random traffic with its first writes in place. The controller picks a read
+// only from written addresses of its own range, so it begins before any
+// directed write outside that range.
+void start_traffic(Bench& b) {
+  b.ctrl().config().traffic = true;
+  b.h.run_until([&] { return b.ctrl().writes() >= 32; }, 2000);
+}
+
+// ============================================================================
+// Injection plans
+// ============================================================================
+PairPlan illegal_pair(Bench& b, int lane) {
+  const LineCode& code = LineCode::shared();
+  PairPlan        plan;
+  int             pair = static_cast<int>(b.rng() % kPairs);
+  plan.pairs[{lane, pair}] = {code.illegal_first(), code.illegal_second()};
+  return plan;
+}
+
+// Measures the crossing to the retrain request
+int64_t measure_retrain(Bench& b, int64_t crossing, const char* test, const char* what) {
+  const Request* r = wait_rise(b, kTypeRetrain, crossing - 64, kRetrainBound + 200);
+  if (!b.h.check(r != nullptr, "%s: %s: no retrain request within %d clocks of the crossing at %lld",
+                 test, what, kRetrainBound + 200, static_cast<long long>(crossing))) {
+    return -1;
+  }
+  int64_t clocks = r->rise - crossing;
+  b.h.note("%s: %s: crossing at %lld, retrain request at %lld, %lld clocks", test, what,
+           static_cast<long long>(crossing), static_cast<long long>(r->rise),
+           static_cast<long long>(clocks));
+  b.h.check(clocks >= 0 && clocks <= kRetrainBound,
+            "%s: %s: retrain request %lld clocks after the crossing, at most %d", test, what,
+            static_cast<long long>(clocks), kRetrainBound);
+  return clocks;
+}
+
+// Window registers against the reference, after every injected burst is in
+void check_windows(Bench& b, const char* test) {
+  b.h.run_until([&] { return b.inject.idle(); }, 400);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t window = b.apb().lane_rd(lane, PK_LN_WINDOW) & 0xFFFFu;
+    b.ref.advance(b.now() - 1);
+    b.h.check(window == b.ref.window().lane_window(lane), "%s: lane %d WINDOW %u, reference %u",
+              test, lane, window, b.ref.window().lane_window(lane));
+  }
+  uint32_t slice = b.apb().rd(PK_REG_SLICE_WINDOW) & 0xFFFFu;
+  b.ref.advance(b.now() - 1);
+  b.h.check(slice == b.ref.window().slice_window(), "%s: SLICE_WINDOW %u, reference %u", test, slice,
+            b.ref.window().slice_window());
+  uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+  b.ref.advance(b.now() - 1);
+  b.h.check(alarms == b.ref.window().alarms(), "%s: ALARMS 0x%05x, reference 0x%05x", test, alarms,
+            b.ref.window().alarms());
+}
+
+void check_exact(Bench& b, const char* test) {
+  b.h.run_until([&] { return b.inject.idle(); }, 400);
+  const tlm::Monitor& model = b.ref.exact();
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t value = b.apb().lane_rd(lane, PK_LN_ILLEGAL);
+    b.h.check(value == model.illegal_count(lane), "%s: lane %d ILLEGAL %u, reference %u", test, lane,
+              value, model.illegal_count(lane));
+  }
+  const uint16_t rd[] = {PK_REG_CRC_RD0, PK_REG_CRC_RD1};
+  const uint16_t wr[] = {PK_REG_CRC_WR0, PK_REG_CRC_WR1};
+  for (int group = 0; group < kGroups; ++group) {
+    uint32_t reads  = b.apb().rd(rd[group]);
+    uint32_t writes = b.apb().rd(wr[group]);
+    b.h.check(reads == model.crc_read(group), "%s: CRC_RD%d %u, reference %u", test, group, reads,
+              model.crc_read(group));
+    b.h.check(writes == model.crc_write(group), "%s: CRC_WR%d %u, reference %u", test, group,
+              writes, model.crc_write(group));
+  }
+}
+
+// ============================================================================
+// Monitor helpers
+// ============================================================================
+// Injects one illegal pair on `lane` in each of the next `count` controller
+// reads and waits until they have returned
+bool inject_errors(Bench& b, int lane, int count, const char* test) {
+  int left           = count;
+  b.inject.read_plan = [&b, &left, lane](int64_t, uint32_t, PairPlan& plan) {
+    if (left <= 0) return false;
+    plan = illegal_pair(b, lane);
+    --left;
+    return true;
+  };
+  bool done = b.h.run_until([&] { return left <= 0 && b.inject.idle(); }, 20000);
+  b.inject.read_plan = nullptr;
+  return b.h.check(done, "%s: %d errors on lane %d not injected", test, count, lane);
+}
+
+// Rotates illegal pairs over the lanes, one a read, until the reference
+// crosses an alarm level, and returns the crossing clock or -1
+int64_t cross_alarm(Bench& b, const std::vector<int>& lanes, const char* test,
+                    uint64_t limit = 20000) {
+  b.ref.rearm();
+  size_t next        = 0;
+  b.inject.read_plan = [&b, &lanes, &next](int64_t, uint32_t, PairPlan& plan) {
+    if (b.ref.crossing() >= 0) return false;
+    plan = illegal_pair(b, lanes[next++ % lanes.size()]);
+    return true;
+  };
+  bool crossed       = b.h.run_until([&] { return b.ref.crossing() >= 0; }, limit);
+  b.inject.read_plan = nullptr;
+  b.h.check(crossed, "%s: alarm level not crossed by the reference within %llu clocks", test,
+            static_cast<unsigned long long>(limit));
+  return b.ref.crossing();
+}
+
+// A window register read at least a few clocks from a bucket boundary, with
+// the reference moved to the clock of the access
+uint32_t read_window_reg(Bench& b, uint16_t addr) {
+  const int64_t bucket = b.ref.bucket();
+  b.h.run_until(
+      [&] {
+        int64_t into = b.ref.into_bucket(b.now());
+        return into >= 4 && into <= bucket - 6;
+      },
+      static_cast<uint64_t>(bucket));
+  uint32_t value = b.apb().rd(addr);
+  b.ref.advance(b.now() - 1);
+  return value;
+}
+
+void check_windows_exact(Bench& b, const char* test) {
+  b.h.run_until([&] { return b.inject.idle(); }, 400);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t window = read_window_reg(b, PK_LANE_BASE(lane) + PK_LN_WINDOW) & 0xFFFFu;
+    b.h.check(window == b.ref.window().lane_window(lane), "%s: lane %d WINDOW %u, reference %u",
+              test, lane, window, b.ref.window().lane_window(lane));
+  }
+  uint32_t slice = read_window_reg(b, PK_REG_SLICE_WINDOW) & 0xFFFFu;
+  b.h.check(slice == b.ref.window().slice_window(), "%s: SLICE_WINDOW %u, reference %u", test, slice,
+            b.ref.window().slice_window());
+  uint32_t alarms = read_window_reg(b, PK_REG_ALARMS);
+  b.h.check(alarms == b.ref.window().alarms(), "%s: ALARMS 0x%05x, reference 0x%05x", test, alarms,
+            b.ref.window().alarms());
+}
+
+// The bucket phase, from the clock at which one pair leaves a lane's window.
+// The pair must stay counted for 15 to 16 buckets.
+bool calibrate_phase(Bench& b, int lane, const char* test) {
+  const int64_t bucket = b.ref.bucket();
+  int64_t       event  = -1;
+  b.inject.read_plan   = [&](int64_t clock, uint32_t, PairPlan& plan) {
+    if (event >= 0) return false;
+    event = b.inject.read_event(clock);
+    plan  = illegal_pair(b, lane);
+    return true;
+  };
+  b.h.run_until([&] { return event >= 0 && b.inject.idle(); }, 2000);
+  b.inject.read_plan = nullptr;
+  if (!b.h.check(event >= 0, "%s: calibration pair not injected", test)) return false;
+  uint32_t seen = b.apb().lane_rd(lane, PK_LN_WINDOW) & 0xFFFFu;
+  b.h.check(seen == 1, "%s: lane %d WINDOW %u after one pair", test, lane, seen);
+
+  b.h.run_until([&] { return b.now() >= event + 15 * bucket - 16; }, static_cast<uint64_t>(17 * bucket));
+  int64_t last_one = -1, drop = -1;
+  while (b.now() < event + 16 * bucket + 32) {
+    uint32_t value = b.apb().lane_rd(lane, PK_LN_WINDOW) & 0xFFFFu;
+    if (value == 0) {
+      drop = b.now() - 1;
+      break;
+    }
+    last_one = b.now() - 1;
+  }
+  if (!b.h.check(drop >= 0, "%s: pair of clock %lld still in the window %lld clocks later", test,
+                 static_cast<long long>(event), static_cast<long long>(b.now() - event))) {
+    return false;
+  }
+  b.h.note("%s: bucket %lld clocks, pair of clock %lld counted until %lld, gone at %lld (%.2f "
+           "buckets)",
+           test, static_cast<long long>(bucket), static_cast<long long>(event),
+           static_cast<long long>(last_one), static_cast<long long>(drop),
+           double(drop - event) / double(bucket));
+  b.h.check(drop - event >= 15 * bucket - 8 && drop - event <= 16 * bucket + 8,
+            "%s: pair counted for %lld clocks, window of 16 buckets with the one in progress is "
+            "15 to 16 buckets",
+            test, static_cast<long long>(drop - event));
+  b.ref.set_phase(drop % bucket);
+  b.ref.clear_windows(b.now());
+  return true;
+}
+
+// Random illegal pairs, bubbles and EDC changes on reads, and corrupted write
+// CRC words, each placed away from bucket boundaries
+void random_errors(Bench& b, int64_t clocks, double read_share, double write_share) {
+  const int64_t  bucket = b.ref.bucket();
+  const int64_t  margin = std::min<int64_t>(24, bucket / 3);
+  const LineCode& code  = LineCode::shared();
+  auto away = [&b, bucket, margin](int64_t event) {
+    int64_t into = b.ref.into_bucket(event);
+    return into >= margin && into <= bucket - margin;
+  };
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  b.inject.read_plan = [&](int64_t clock, uint32_t addr, PairPlan& plan) {
+    if (unit(b.rng) >= read_share || !away(b.inject.read_event(clock))) return false;
+    std::array<Symbols, kRxLanes> clean = tlm::read_symbols(b.h.dram().read_memory(addr));
+    int count = 1 + static_cast<int>(b.rng() % 3);
+    for (int n = 0; n < count; ++n) {
+      int kind = static_cast<int>(b.rng() % 4);
+      int lane = kind < 2 ? static_cast<int>(b.rng() % kDqLanes)
+                          : kDqLanes + static_cast<int>(b.rng() % kEdcLanes);
+      int     pair  = static_cast<int>(b.rng() % kPairs);
+      uint8_t first = code.illegal_first(), second = code.illegal_second();
+      if (kind == 1) {
+        first  = kSymBubble;
+        second = static_cast<uint8_t>(b.rng() & 3);
+      } else if (kind == 3) {
+        int value = code.pair_value(clean[lane][2 * pair], clean[lane][2 * pair + 1]);
+        int other = (value + 1 + static_cast<int>(b.rng() % 7)) & 7;
+        first     = code.pair_first(other);
+        second    = code.pair_second(other);
+      }
+      plan.pairs[{lane, pair}] = {first, second};
+    }
+    return true;
+  };
+  b.inject.write_plan = [&](int64_t clock, uint32_t) {
+    if (unit(b.rng) >= write_share || !away(b.inject.write_event(clock))) return -1;
+    return kDqLanes + static_cast<int>(b.rng() % kEdcLanes);
+  };
+  b.h.run(static_cast<uint64_t>(clocks));
+  b.inject.read_plan  = nullptr;
+  b.inject.write_plan = nullptr;
+}
+
+// MON_CLEAR, with the first read after it checked on the lane that counted most
+void mon_clear(Bench& b, const char* test) {
+  int lane = 0;
+  for (int l = 1; l < kRxLanes; ++l) {
+    if (b.ref.exact().illegal_count(l) > b.ref.exact().illegal_count(lane)) lane = l;
+  }
+  uint32_t before = b.ref.exact().illegal_count(lane);
+  b.apb().wr(PK_REG_CTRL, PK_CTRL_MON_CLEAR);
+  b.ref.clear_counters();
+  uint32_t first = b.apb().lane_rd(lane, PK_LN_ILLEGAL);
+  b.h.check(first == 0, "%s: lane %d ILLEGAL reads %u in the first access after MON_CLEAR (%u "
+            "before it)", test, lane, first, before);
+  b.h.run(8);
+}
+
+// ============================================================================
+// update_cost
+// ============================================================================
+// Overrides swapped in by UPDATE_REQ, one per refresh interval, because no
+// request may follow a swap until its verify gap has ended.
+int run_update_cost(const TestArgs& args, int rl, int updates, const char* test) {
+  Bench b(args);
+  SliceTiming& timing = b.h.timing();
+  timing.rl           = rl;
+  timing.trefi        = 256;
+  bring_up(b);
+  set_phyupd_time(b, 1024, 64);
+  Controller& ctrl = b.ctrl();
+  start_traffic(b);
+
+  // Old bursts outside the random range, one read queued at every request so
+  // the controller has a command waiting when the window ends
+  const uint32_t kOld = 0x100000u;
+  for (uint32_t i = 0; i < 16; ++i) ctrl.write(kOld + 64u * i, ctrl.random_burst());
+  ctrl.drain();
+  uint32_t next_old = 0;
+  b.watch.on_rise   = [&](const Request&) { ctrl.read(kOld + 64u * (next_old++ % 16)); };
+  b.h.run(400);
+
+  std::array<LaneRestore, kRxLanes> live = b.h.restored();
+  int64_t last_swap = b.now();
+  int     done      = 0;
+  for (int update = 0; update < updates; ++update) {
+    if (!wait_gap_end(b, last_swap, 4 * static_cast<uint64_t>(timing.trefi))) {
+      b.h.fail("%s: no refresh gap after the swap of clock %lld", test,
+               static_cast<long long>(last_swap));
+      break;
+    }
+
+    // New settings on a few lanes, on every lane now and then
+    AfeCodes         expect = b.h.codes();
+    std::vector<int> lanes;
+    int              count = update % 50 == 49 ? kRxLanes : 1 + static_cast<int>(b.rng() % 4);
+    while (static_cast<int>(lanes.size()) < count) {
+      int lane = count == kRxLanes ? static_cast<int>(lanes.size())
+                                   : static_cast<int>(b.rng() % kRxLanes);
+      if (std::find(lanes.begin(), lanes.end(), lane) == lanes.end()) lanes.push_back(lane);
+    }
+    std::array<LaneRestore, kRxLanes> next = live;
+    for (int lane : lanes) {
+      next[lane] = open_setting(b, lane, 8, 4);
+      write_shadow(b, lane, next[lane]);
+      apply_codes(expect, lane, next[lane]);
+    }
+    b.h.expect_swap(expect);
+
+    size_t index = b.watch.requests.size();
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    bool ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); }, 4000);
+    if (!ended) {
+      b.h.fail("%s: update %d not requested and ended within 4000 clocks", test, update);
+      break;
+    }
+    const Request& r = b.watch.requests[index];
+    b.h.check(r.type == kTypeTrack && r.granted(), "%s: update %d request type %d granted %d", test,
+              update, r.type, r.granted());
+    b.h.check(b.h.codes() == expect, "%s: AFE codes after update %d differ from the overrides",
+              test, update);
+    if (update % 100 == 0) {
+      for (int lane : lanes) check_lane_regs(b, lane, next[lane], &next[lane], &live[lane], test);
+    }
+    live      = next;
+    last_swap = r.fall;
+    ++done;
+  }
+  b.h.run(2 * timing.trefi);
+  ctrl.drain();
+
+  // Blocked traffic per window, counted from the request where the
+  // controller had been idle before it
+  int    worst = -1, worst_raw = -1, windows = 0, idle_before = 0;
+  double total = 0;
+  for (const auto& r : b.watch.requests) {
+    if (r.type != kTypeTrack || !r.granted()) continue;
+    int blocked = r.blocked_from_rise();
+    b.h.check(blocked >= 0 && blocked <= 32,
+              "%s: window of %lld (grant %lld, fall %lld) blocked traffic for %d clocks (last "
+              "command %lld, first %lld), at most 32",
+              test, static_cast<long long>(r.rise), static_cast<long long>(r.grant),
+              static_cast<long long>(r.fall), blocked, static_cast<long long>(r.last_cmd),
+              static_cast<long long>(r.first_cmd));
+    worst     = std::max(worst, blocked);
+    worst_raw = std::max(worst_raw, r.blocked());
+    idle_before += r.last_cmd < r.rise - 1 ? 1 : 0;
+    total += blocked;
+    ++windows;
+  }
+  b.h.note("%s: RL %d, %d updates, %d windows, blocked clocks max %d mean %.1f", test, rl, done,
+           windows, worst, windows ? total / windows : 0.0);
+  b.h.note("%s: %d windows found the controller idle before the request, largest span from its "
+           "last command %d clocks",
+           test, idle_before, worst_raw);
+  b.h.check(done == updates && windows == updates, "%s: %d updates and %d windows of %d", test,
+            done, windows, updates);
+  b.h.check(b.h.update_timeouts() == 0, "%s: %llu requests withdrawn", test,
+            static_cast<unsigned long long>(b.h.update_timeouts()));
+  b.h.check(ctrl.reads_unchecked() == 0, "%s: %llu reads met a closed eye", test,
+            static_cast<unsigned long long>(ctrl.reads_unchecked()));
+  uint32_t irq   = irq_status(b);
+  uint32_t proto = b.apb().rd(PK_REG_PROTO);
+  b.h.check(!(irq & (PK_IRQ_ROLLBACK | PK_IRQ_UPD_TIMEOUT | PK_IRQ_UPD_DEADLINE | PK_IRQ_PROTO |
+                     PK_IRQ_ALARM)),
+            "%s: IRQ_STATUS 0x%03x (PROTO 0x%x) after in-eye updates", test, irq, proto);
+  check_clean_link(b, test);
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+int test_update_cost(const TestArgs& args) { return run_update_cost(args, 8, 1000, "update_cost"); }
+int test_update_cost_rl16(const TestArgs& args) {
+  return run_update_cost(args, 16, 1000, "update_cost_rl16");
+}
+
+// ============================================================================
+// update_timeout
+// ============================================================================
+// Withdrawal at RESP_TIMEOUT, the retry after the quiet interval and BACKOFF,
+// and a grant in the clock the timeout expires.
+int test_update_timeout(const TestArgs& args) {
+  const char* test = "update_timeout";
+  Bench       b(args);
+  bring_up(b);
+  const int kTimeout = 200, kBackoff = 300, kAck = 4;
+  set_phyupd(b, kTimeout, 64, kAck);
+  set_phyupd_time(b, kBackoff, 16);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  ctrl.config().grant   = Grant::Deny;
+  b.h.run(300);
+
+  // Overrides on three lanes
+  std::array<LaneRestore, kRxLanes> live = b.h.restored();
+  std::array<LaneRestore, kRxLanes> shadow = live;
+  AfeCodes old_codes = b.h.codes(), new_codes = b.h.codes();
+  for (int n = 0; n < 3; ++n) {
+    int lane     = static_cast<int>((args.seed * 5 + 7 * n) % kRxLanes);
+    shadow[lane] = open_setting(b, lane, 8, 4);
+    write_shadow(b, lane, shadow[lane]);
+    apply_codes(new_codes, lane, shadow[lane]);
+  }
+  clear_irq(b);
+  size_t first = b.watch.requests.size();
+  b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+
+  // Three withdrawals
+  const int kRounds = 3;
+  int       held    = -1;
+  for (int round = 0; round < kRounds; ++round) {
+    size_t index = first + static_cast<size_t>(round);
+    bool   ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); },
+        static_cast<uint64_t>(kTimeout + kBackoff + 400));
+    if (!b.h.check(ended, "%s: request %d not raised and withdrawn", test, round)) break;
+    const Request& r = b.watch.requests[index];
+    int duration     = static_cast<int>(r.fall - r.rise);
+    b.h.note("%s: request %d from %lld withdrawn at %lld, high %d clocks", test, round,
+             static_cast<long long>(r.rise), static_cast<long long>(r.fall), duration);
+    b.h.check(r.type == kTypeTrack && !r.granted(), "%s: request %d type %d granted %d", test, round,
+              r.type, r.granted());
+    b.h.check(duration == kTimeout || duration == kTimeout + 1,
+              "%s: request %d high %d clocks, RESP_TIMEOUT %d", test, round, duration, kTimeout);
+    if (round == 0) held = duration;
+    b.h.check(duration == held, "%s: request %d high %d clocks, the first %d", test, round, duration,
+              held);
+    b.h.check(b.h.codes() == old_codes, "%s: AFE codes changed by withdrawn request %d", test,
+              round);
+
+    b.h.run(4);
+    uint32_t irq = irq_status(b);
+    b.h.check(irq & PK_IRQ_UPD_TIMEOUT, "%s: UPD_TIMEOUT not raised by withdrawal %d (0x%03x)", test,
+              round, irq);
+    b.h.check(b.h.irq(), "%s: irq low with UPD_TIMEOUT enabled", test);
+    clear_irq(b, PK_IRQ_UPD_TIMEOUT);
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      if (rx_word(shadow[lane]) != rx_word(live[lane])) {
+        check_lane_regs(b, lane, live[lane], &shadow[lane], nullptr, test);
+      }
+    }
+    if (round > 0) {
+      const Request& before = b.watch.requests[index - 1];
+      int gap = static_cast<int>(r.rise - before.fall);
+      b.h.note("%s: retry %d rose %d clocks after the withdrawal", test, round, gap);
+      b.h.check(gap >= kAck + kBackoff - 1 && gap <= kAck + kBackoff + 2,
+                "%s: retry %d rose %d clocks after the withdrawal, ACK_LATENCY + BACKOFF = %d",
+                test, round, gap, kAck + kBackoff);
+    }
+  }
+
+  // A grant in the last clock the request is high counts
+  if (held > 0) {
+    ctrl.config().grant        = Grant::AtTimeout;
+    ctrl.config().resp_timeout = held - 1;
+    ctrl.config().grant_delay  = 0;
+    b.h.expect_swap(new_codes);
+    size_t index = first + kRounds;
+    bool   ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); },
+        static_cast<uint64_t>(kTimeout + kBackoff + 400));
+    if (b.h.check(ended, "%s: request after the retries not ended", test)) {
+      const Request& r = b.watch.requests[index];
+      b.h.note("%s: grant at %lld for the request of %lld, fall at %lld", test,
+               static_cast<long long>(r.grant), static_cast<long long>(r.rise),
+               static_cast<long long>(r.fall));
+      b.h.check(r.granted() && r.grant == r.rise + held - 1,
+                "%s: grant in the timeout clock %lld not taken (grant %lld)", test,
+                static_cast<long long>(r.rise + held - 1), static_cast<long long>(r.grant));
+      b.h.check(b.h.codes() == new_codes, "%s: overrides not swapped in after the late grant", test);
+      b.h.run(8);
+      uint32_t irq = irq_status(b);
+      b.h.check(!(irq & PK_IRQ_UPD_TIMEOUT), "%s: UPD_TIMEOUT raised by a granted request", test);
+    }
+  }
+  ctrl.config().grant = Grant::Prompt;
+  b.h.run(2000);
+  ctrl.drain();
+  b.h.check(b.watch.stray_acks.empty(), "%s: %zu stray acknowledges", test,
+            b.watch.stray_acks.size());
+  b.h.check(ctrl.reads_checked() > 1000 && ctrl.reads_unchecked() == 0,
+            "%s: %llu reads checked, %llu unchecked", test,
+            static_cast<unsigned long long>(ctrl.reads_checked()),
+            static_cast<unsigned long long>(ctrl.reads_unchecked()));
+  check_clean_link(b, test);
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// update_denied
+// ============================================================================
+// A long denial at the default timeout and backoff, a late grant, and a new
+// override written while the request is backed off.
+int test_update_denied(const TestArgs& args) {
+  const char* test = "update_denied";
+  Bench       b(args);
+  bring_up(b);
+  const int kTimeout = 256, kBackoff = 1024, kAck = 4;
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  ctrl.config().grant   = Grant::Deny;
+  b.h.run(300);
+
+  const int   lane   = static_cast<int>(args.seed % kRxLanes);
+  LaneRestore old    = b.h.restored()[lane];
+  LaneRestore first  = open_setting(b, lane, 8, 4);
+  AfeCodes    before = b.h.codes();
+  write_shadow(b, lane, first);
+  clear_irq(b);
+  size_t start = b.watch.requests.size();
+  b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+
+  // Denied rounds
+  const int kRounds = 6;
+  for (int round = 0; round < kRounds; ++round) {
+    size_t index = start + static_cast<size_t>(round);
+    bool   ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); },
+        static_cast<uint64_t>(kTimeout + kBackoff + 400));
+    if (!b.h.check(ended, "%s: denied round %d not ended", test, round)) break;
+    const Request& r = b.watch.requests[index];
+    b.h.check(!r.granted() && r.fall - r.rise <= kTimeout + 1,
+              "%s: round %d granted %d, high %lld clocks", test, round, r.granted(),
+              static_cast<long long>(r.fall - r.rise));
+    if (round > 0) {
+      int64_t gap = r.rise - b.watch.requests[index - 1].fall;
+      b.h.check(gap >= kAck + kBackoff - 1 && gap <= kAck + kBackoff + 2,
+                "%s: round %d rose %lld clocks after the withdrawal", test, round,
+                static_cast<long long>(gap));
+    }
+    b.h.check(b.h.codes() == before, "%s: AFE codes changed while denied", test);
+  }
+  uint32_t irq = irq_status(b);
+  b.h.check(irq & PK_IRQ_UPD_TIMEOUT, "%s: no UPD_TIMEOUT after the denial", test);
+  check_lane_regs(b, lane, old, &first, nullptr, test);
+
+  // A new override while backed off replaces the pending shadow
+  b.h.run_until([&] { return !b.h.phyupd_req(); }, 2000);
+  LaneRestore second = open_setting(b, lane, 8, 4);
+  write_shadow(b, lane, second);
+  AfeCodes expect = before;
+  apply_codes(expect, lane, second);
+  check_lane_regs(b, lane, old, &second, nullptr, test);
+
+  // Late grant, well past ACK_LATENCY but inside RESP_TIMEOUT
+  ctrl.config().grant       = Grant::Late;
+  ctrl.config().grant_delay = 100;
+  b.h.expect_swap(expect);
+  size_t index = b.watch.requests.size();
+  bool   swapped = b.h.run_until(
+      [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); },
+      static_cast<uint64_t>(kBackoff + kTimeout + 600));
+  if (b.h.check(swapped, "%s: no late-granted window", test)) {
+    const Request& r = b.watch.requests[index];
+    b.h.note("%s: request %lld granted %lld clocks after it rose, fell at %lld", test,
+             static_cast<long long>(r.rise), static_cast<long long>(r.grant - r.rise),
+             static_cast<long long>(r.fall));
+    b.h.check(r.granted() && r.grant - r.rise >= 100, "%s: late grant not taken", test);
+    b.h.check(b.h.codes() == expect, "%s: AFE codes after the late grant", test);
+    check_lane_regs(b, lane, second, &second, &old, test);
+  }
+
+  ctrl.config().grant = Grant::Prompt;
+  b.h.run(1000);
+  ctrl.drain();
+  b.h.check(b.h.update_timeouts() == static_cast<uint64_t>(kRounds) + 1 ||
+                b.h.update_timeouts() == static_cast<uint64_t>(kRounds),
+            "%s: %llu withdrawals", test, static_cast<unsigned long long>(b.h.update_timeouts()));
+  b.h.check(b.watch.stray_acks.empty(), "%s: %zu stray acknowledges", test,
+            b.watch.stray_acks.size());
+  b.h.check(ctrl.reads_checked() > 2000 && ctrl.reads_unchecked() == 0,
+            "%s: %llu reads checked, %llu unchecked", test,
+            static_cast<unsigned long long>(ctrl.reads_checked()),
+            static_cast<unsigned long long>(ctrl.reads_unchecked()));
+  check_clean_link(b, test);
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// late_ack_withdrawn
+// ============================================================================
+// An acknowledge from the withdrawal clock on, held ACK_LATENCY clocks: first
+// after a timeout, then after a withdrawal for an alarm crossing.
+int test_late_ack_withdrawn(const TestArgs& args) {
+  const char* test = "late_ack_withdrawn";
+  Bench       b(args);
+  bring_up(b);
+  const int kAck = 4, kBackoff = 200;
+  set_phyupd(b, 100, 64, kAck);
+  set_phyupd_time(b, kBackoff, 16);
+  set_monitor(b, 10, 8, 0xFFFF);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  ctrl.config().release = kAck;
+  ctrl.config().grant   = Grant::AfterWithdraw;
+  b.h.run(300);
+
+  const int   lane = static_cast<int>(args.seed % kDqLanes);
+  LaneRestore old  = b.h.restored()[lane];
+  LaneRestore next = open_setting(b, lane, 8, 4);
+  AfeCodes    before = b.h.codes();
+  write_shadow(b, lane, next);
+  clear_irq(b);
+  b.apb().wr(PK_REG_PROTO, 0xFFFFFFFFu);
+
+  // Withdrawal at the timeout
+  size_t index = b.watch.requests.size();
+  b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+  bool two = b.h.run_until([&] { return b.watch.requests.size() > index + 1; }, 2000);
+  if (b.h.check(two, "%s: no retry after the timeout", test)) {
+    const Request& r     = b.watch.requests[index];
+    const Request& retry = b.watch.requests[index + 1];
+    int64_t        last_ack = -1;
+    for (int64_t clock : b.watch.stray_acks) {
+      if (clock >= r.fall && clock < retry.rise) last_ack = std::max(last_ack, clock);
+    }
+    b.h.note("%s: withdrawn at %lld, acknowledge until %lld, retry at %lld", test,
+             static_cast<long long>(r.fall), static_cast<long long>(last_ack),
+             static_cast<long long>(retry.rise));
+    b.h.check(!r.granted(), "%s: withdrawn request taken as granted", test);
+    b.h.check(last_ack == r.fall + kAck - 1, "%s: late acknowledge not seen from %lld to %lld", test,
+              static_cast<long long>(r.fall), static_cast<long long>(r.fall + kAck - 1));
+    b.h.check(retry.rise - (last_ack + 1) >= kAck + kBackoff - 1,
+              "%s: retry %lld clocks after the late acknowledge fell, quiet %d and BACKOFF %d", test,
+              static_cast<long long>(retry.rise - (last_ack + 1)), kAck, kBackoff);
+    b.h.check(b.h.codes() == before, "%s: late acknowledge opened a window", test);
+  }
+  uint32_t proto = b.apb().rd(PK_REG_PROTO);
+  uint32_t irq   = irq_status(b);
+  b.h.check(proto & PK_PROTO_ACK_NO_REQ, "%s: PROTO 0x%x without bit 4", test, proto);
+  b.h.check((irq & PK_IRQ_PROTO) && (irq & PK_IRQ_UPD_TIMEOUT), "%s: IRQ_STATUS 0x%03x", test, irq);
+  check_lane_regs(b, lane, old, &next, nullptr, test);
+
+  // Withdrawal for an alarm crossing, acknowledged late
+  set_phyupd(b, 3000, 64, kAck);
+  ctrl.config().grant = Grant::Deny;
+  b.h.run_until([&] { return b.h.phyupd_req(); }, 3000);
+  b.h.run(200);
+  b.apb().wr(PK_REG_PROTO, 0xFFFFFFFFu);
+  clear_irq(b);
+  const Request* tracking = b.watch.last(kTypeTrack);
+  b.h.check(tracking && !tracking->done(), "%s: no tracking request pending", test);
+  ctrl.config().grant = Grant::AfterWithdraw;
+  int     alarm_lane  = (lane + 3) % kDqLanes;
+  int64_t crossing    = cross_alarm(b, {alarm_lane}, test);
+  const Request* retrain = wait_rise(b, kTypeRetrain, crossing - 64, 2000);
+  if (b.h.check(retrain != nullptr && tracking != nullptr, "%s: no retrain request", test)) {
+    tracking          = b.watch.last(kTypeTrack);
+    int64_t withdrawn = tracking->fall;
+    int64_t last_ack  = -1;
+    for (int64_t clock : b.watch.stray_acks) {
+      if (clock >= withdrawn && clock < retrain->rise) last_ack = std::max(last_ack, clock);
+    }
+    b.h.note("%s: crossing %lld, tracking withdrawn %lld, late acknowledge until %lld, retrain "
+             "request %lld",
+             test, static_cast<long long>(crossing), static_cast<long long>(withdrawn),
+             static_cast<long long>(last_ack), static_cast<long long>(retrain->rise));
+    b.h.check(withdrawn >= crossing - 64 && withdrawn - tracking->rise < 3000,
+              "%s: tracking request not withdrawn for the crossing", test);
+    b.h.check(last_ack >= withdrawn, "%s: no late acknowledge seen", test);
+    b.h.check(retrain->rise - (last_ack + 1) >= kAck,
+              "%s: retrain request %lld clocks after the late acknowledge fell, quiet %d", test,
+              static_cast<long long>(retrain->rise - (last_ack + 1)), kAck);
+    b.h.check(retrain->rise - crossing <= kRetrainBound, "%s: retrain request %lld after crossing",
+              test, static_cast<long long>(retrain->rise - crossing));
+    b.h.check(!retrain->granted(), "%s: stale acknowledge taken as the retrain grant", test);
+
+    // No job runs on the stale acknowledge, then a normal grant
+    b.h.run(40);
+    uint32_t status = b.apb().rd(PK_REG_STATUS);
+    b.h.check(!(status & PK_STATUS_TRAINING) && b.h.phyupd_req() && !retrain->granted(),
+              "%s: retrain started without a grant (STATUS 0x%x)", test, status);
+    ctrl.config().grant   = Grant::Prompt;
+    ctrl.config().release = 0;
+    finish_retrain(b, test);
+  }
+  proto = b.apb().rd(PK_REG_PROTO);
+  b.h.check(proto & PK_PROTO_ACK_NO_REQ, "%s: PROTO 0x%x without bit 4 after the second late "
+            "acknowledge", test, proto);
+  b.h.check(irq_status(b) & PK_IRQ_TRAIN_DONE, "%s: no TRAIN_DONE after the retrain", test);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// monitor_exact
+// ============================================================================
+int test_monitor_exact(const TestArgs& args) {
+  const char* test = "monitor_exact";
+  Bench       b(args);
+  bring_up(b);
+  Controller& ctrl         = b.ctrl();
+  ctrl.config().traffic    = true;
+  ctrl.config().read_share = 0.6;
+  b.h.run(500);
+
+  int previous_log2 = 10, snapshots = 0;
+  for (int log2 : {8, 6}) {
+    // Alarms out of reach, old contents aged out, counters cleared
+    set_monitor(b, log2, 0xFFFF, 0xFFFF);
+    b.h.run(static_cast<uint64_t>(16) << std::max(previous_log2, log2));
+    previous_log2 = log2;
+    mon_clear(b, test);
+    check_exact(b, test);
+    if (!calibrate_phase(b, static_cast<int>(args.seed % kRxLanes), test)) break;
+    mon_clear(b, test);
+    check_windows_exact(b, test);
+
+    int rounds = log2 == 8 ? 12 : 8;
+    for (int round = 0; round < rounds; ++round) {
+      random_errors(b, (int64_t(5) << log2) + static_cast<int64_t>(b.rng() % 256), 0.3, 0.15);
+      check_windows_exact(b, test);
+      check_exact(b, test);
+      ++snapshots;
+    }
+    b.h.note("%s: BUCKET_LOG2 %d, CRC_RD %u/%u, CRC_WR %u/%u, slice window %u", test, log2,
+             b.ref.exact().crc_read(0), b.ref.exact().crc_read(1), b.ref.exact().crc_write(0),
+             b.ref.exact().crc_write(1), b.ref.window().slice_window());
+  }
+  b.h.note("%s: %d snapshots, %llu reads and %llu write CRC words injected", test, snapshots,
+           static_cast<unsigned long long>(b.inject.reads_injected),
+           static_cast<unsigned long long>(b.inject.writes_injected));
+  b.h.check(b.inject.injected_closed == 0, "%s: %llu injected reads met a closed eye", test,
+            static_cast<unsigned long long>(b.inject.injected_closed));
+  b.h.check(b.watch.count(kTypeRetrain) == 0, "%s: retrain requested with alarms out of reach", test);
+
+  // MON_CLEAR empties the exact counters
+  mon_clear(b, test);
+  check_exact(b, test);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// alarm_retrain
+// ============================================================================
+int test_alarm_retrain(const TestArgs& args) {
+  const char* test = "alarm_retrain";
+  Bench       b(args);
+  bring_up(b);
+  set_monitor(b, 10, 8, 0xFFFF);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  b.h.run(500);
+  clear_irq(b);
+
+  // Lane level
+  const int lane     = static_cast<int>(args.seed % kDqLanes);
+  int64_t   crossing = cross_alarm(b, {lane}, test);
+  int64_t   clocks   = crossing >= 0 ? measure_retrain(b, crossing, test, "lane alarm") : -1;
+  if (clocks >= 0) {
+    uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+    uint32_t stat   = b.apb().lane_rd(lane, PK_LN_LANE_STAT);
+    uint32_t irq    = irq_status(b);
+    b.h.check(alarms == (1u << lane), "%s: ALARMS 0x%05x after the lane %d crossing", test, alarms,
+              lane);
+    b.h.check(stat & PK_LN_STAT_ALARM, "%s: lane %d LANE_STAT 0x%x without the alarm bit", test,
+              lane, stat);
+    b.h.check(irq & PK_IRQ_ALARM, "%s: no ALARM interrupt (0x%03x)", test, irq);
+    b.h.check(b.h.phyupd_type() == kTypeRetrain, "%s: request type %d", test, b.h.phyupd_type());
+    finish_retrain(b, test);
+    check_windows(b, test);
+    check_exact(b, test);
+    b.h.check(irq_status(b) & PK_IRQ_TRAIN_DONE, "%s: no TRAIN_DONE after the retrain", test);
+  }
+
+  // Slice level, every lane below its own level
+  set_monitor(b, 10, 0xFFFF, 24);
+  clear_irq(b);
+  std::vector<int> lanes;
+  for (int l = 0; l < kRxLanes; ++l) lanes.push_back((l * 5 + static_cast<int>(args.seed)) % kRxLanes);
+  crossing = cross_alarm(b, lanes, test);
+  clocks   = crossing >= 0 ? measure_retrain(b, crossing, test, "slice alarm") : -1;
+  if (clocks >= 0) {
+    uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+    b.h.check(alarms == (1u << kRxLanes), "%s: ALARMS 0x%05x after the slice crossing", test,
+              alarms);
+    finish_retrain(b, test);
+    check_windows(b, test);
+    check_exact(b, test);
+  }
+  b.h.run(2000);
+  check_no_request(b, kTypeRetrain, b.watch.last(kTypeRetrain) ? b.watch.last(kTypeRetrain)->rise + 1 : 0,
+                   test, "after the alarms cleared");
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// alarm_mid_update
+// ============================================================================
+// The crossing read is issued just before the request rises and returns
+// inside the window, which the reads queued behind it keep open.
+int test_alarm_mid_update(const TestArgs& args) {
+  const char* test = "alarm_mid_update";
+  Bench       b(args);
+  bring_up(b);
+  const int kAck = 8;
+  set_phyupd(b, 256, 64, kAck);
+  set_phyupd_time(b, 1024, 16);
+  set_monitor(b, 10, 8, 0xFFFF);
+  Controller& ctrl          = b.ctrl();
+  start_traffic(b);
+  const uint32_t kOld       = 0x100000u;
+  for (uint32_t i = 0; i < 16; ++i) ctrl.write(kOld + 64u * i, ctrl.random_burst());
+  ctrl.drain();
+  ctrl.config().grant       = Grant::Late;
+  ctrl.config().grant_delay = kAck;
+  b.h.run(500);
+
+  const int lane = static_cast<int>(args.seed % kDqLanes);
+  inject_errors(b, lane, 7, test);
+  b.h.run(50);
+  check_windows(b, test);
+  b.h.check(b.watch.count(kTypeRetrain) == 0, "%s: retrain before the level", test);
+
+  // Overrides, away from refresh
+  const int trfc = b.h.timing().trfc, trefi = b.h.timing().trefi;
+  b.h.run_until(
+      [&] {
+        int64_t since = b.watch.ctrl_refs.empty() ? 0 : b.now() - b.watch.ctrl_refs.back();
+        return since > trfc + 20 && since < trefi - 200;
+      },
+      static_cast<uint64_t>(2 * trefi));
+  AfeCodes expect = b.h.codes();
+  for (int other : {(lane + 1) % kRxLanes, (lane + 9) % kRxLanes}) {
+    LaneRestore s = open_setting(b, other, 8, 4);
+    write_shadow(b, other, s);
+    apply_codes(expect, other, s);
+  }
+  b.h.expect_swap(expect);
+
+  int64_t armed = b.now();
+  bool    sent  = false;
+  for (uint32_t i = 0; i < 6; ++i) ctrl.read(kOld + 64u * i);
+  b.inject.read_plan = [&](int64_t clock, uint32_t, PairPlan& plan) {
+    if (sent || clock - b.h.timing().dfi_to_dram() < armed) return false;
+    sent = true;
+    plan = illegal_pair(b, lane);
+    return true;
+  };
+  b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+  const Request* retrain = wait_rise(b, kTypeRetrain, armed, 3000);
+  b.inject.read_plan     = nullptr;
+  const Request* window  = b.watch.last(kTypeTrack);
+  int64_t        crossing = b.ref.crossing();
+  if (b.h.check(retrain && window && crossing >= 0, "%s: no crossing, window or retrain request",
+                test)) {
+    b.h.note("%s: window requested %lld, granted %lld, fell %lld; crossing %lld; retrain request "
+             "%lld",
+             test, static_cast<long long>(window->rise), static_cast<long long>(window->grant),
+             static_cast<long long>(window->fall), static_cast<long long>(crossing),
+             static_cast<long long>(retrain->rise));
+    b.h.check(window->granted() && crossing >= window->grant && crossing < window->fall,
+              "%s: crossing at %lld not inside the window %lld to %lld", test,
+              static_cast<long long>(crossing), static_cast<long long>(window->grant),
+              static_cast<long long>(window->fall));
+    b.h.check(b.h.update_swaps() == 1, "%s: window ended without its swap", test);
+    b.h.check(retrain->rise > window->fall, "%s: retrain request before the window ended", test);
+    int64_t clocks = retrain->rise - crossing;
+    b.h.note("%s: crossing to retrain request %lld clocks, window end to request %lld", test,
+             static_cast<long long>(clocks), static_cast<long long>(retrain->rise - window->fall));
+    b.h.check(clocks <= kRetrainBound, "%s: retrain request %lld clocks after the crossing", test,
+              static_cast<long long>(clocks));
+    ctrl.config().grant = Grant::Prompt;
+    finish_retrain(b, test);
+    check_windows(b, test);
+  }
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// alarm_in_denial
+// ============================================================================
+// A crossing while a tracking request is denied, then one in the backoff
+// after its timeout. A denied retrain request times out and is retried.
+int test_alarm_in_denial(const TestArgs& args) {
+  const char* test = "alarm_in_denial";
+  Bench       b(args);
+  bring_up(b);
+  const int kTimeout = 1000, kBackoff = 1024, kAck = 4;
+  set_phyupd(b, kTimeout, 64, kAck);
+  set_phyupd_time(b, kBackoff, 64);
+  set_monitor(b, 10, 8, 0xFFFF);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  ctrl.config().grant   = Grant::Deny;
+  b.h.run(500);
+  const int lane = static_cast<int>(args.seed % kDqLanes);
+
+  for (int round = 0; round < 2; ++round) {
+    const char* what = round == 0 ? "crossing while denied" : "crossing in the backoff";
+    int other        = (lane + 4 + round) % kRxLanes;
+    write_shadow(b, other, open_setting(b, other, 8, 4));
+    size_t index = b.watch.requests.size();
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    if (!b.h.check(b.h.run_until([&] { return b.watch.requests.size() > index; }, 3000),
+                   "%s: no tracking request", test)) {
+      break;
+    }
+    if (round == 0) {
+      b.h.run(200);
+    } else {
+      b.h.run_until([&] { return b.watch.requests[index].done(); }, kTimeout + 10);
+      b.h.run(100);
+    }
+    const Request& tracking = b.watch.requests[index];
+    int64_t        crossing = cross_alarm(b, {lane}, test);
+    int64_t        clocks   = crossing >= 0 ? measure_retrain(b, crossing, test, what) : -1;
+    if (clocks < 0) break;
+    const Request* retrain = b.watch.last(kTypeRetrain);
+    b.h.note("%s: %s: tracking request %lld to %lld", test, what,
+             static_cast<long long>(tracking.rise), static_cast<long long>(tracking.fall));
+    if (round == 0) {
+      b.h.check(tracking.done() && tracking.fall - tracking.rise < kTimeout &&
+                    tracking.fall >= crossing - 64,
+                "%s: tracking request not withdrawn at the crossing", test);
+    }
+    b.h.check(retrain->rise - tracking.fall < kAck + kBackoff,
+              "%s: %s: retrain request %lld clocks after the tracking request fell, backoff not "
+              "cut short",
+              test, what, static_cast<long long>(retrain->rise - tracking.fall));
+
+    // The retrain request is denied too, then retried
+    size_t first = static_cast<size_t>(retrain - b.watch.requests.data());
+    bool   again = b.h.run_until(
+        [&] {
+          return b.watch.requests.size() > first + 1 &&
+                 b.watch.requests.back().type == kTypeRetrain;
+        },
+        kTimeout + kBackoff + 200);
+    if (b.h.check(again, "%s: denied retrain request not retried", test)) {
+      const Request& denied = b.watch.requests[first];
+      const Request& retry  = b.watch.requests.back();
+      b.h.note("%s: retrain request %lld withdrawn at %lld, retried at %lld", test,
+               static_cast<long long>(denied.rise), static_cast<long long>(denied.fall),
+               static_cast<long long>(retry.rise));
+      b.h.check(!denied.granted() && denied.fall - denied.rise <= kTimeout + 1,
+                "%s: retrain request held %lld clocks without a grant", test,
+                static_cast<long long>(denied.fall - denied.rise));
+      b.h.check(retry.rise - denied.fall >= kAck && retry.rise - denied.fall <= kAck + kBackoff + 2,
+                "%s: retrain retried %lld clocks after its timeout", test,
+                static_cast<long long>(retry.rise - denied.fall));
+      b.h.check(irq_status(b) & PK_IRQ_UPD_TIMEOUT, "%s: no UPD_TIMEOUT for the retrain", test);
+      ctrl.config().grant = Grant::Prompt;
+      finish_retrain(b, test);
+      ctrl.config().grant = Grant::Deny;
+    }
+    b.h.run(300);
+  }
+  ctrl.config().grant   = Grant::Prompt;
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  b.h.check(ctrl.reads_unchecked() == 0, "%s: %llu reads unchecked", test,
+            static_cast<unsigned long long>(ctrl.reads_unchecked()));
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// retrain_window_clear
+// ============================================================================
+int test_retrain_window_clear(const TestArgs& args) {
+  const char* test = "retrain_window_clear";
+  Bench       b(args);
+  bring_up(b);
+  const uint32_t kLevel = 8;
+  set_monitor(b, 13, kLevel, 0xFFFF);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  b.h.run(500);
+  const int lane = static_cast<int>(args.seed % kDqLanes);
+
+  int64_t crossing = cross_alarm(b, {lane}, test);
+  if (crossing < 0 || measure_retrain(b, crossing, test, "first crossing") < 0) return b.h.errors();
+  finish_retrain(b, test);
+  int64_t done = b.now();
+  check_windows(b, test);
+  check_exact(b, test);
+
+  // Errors one short of the level in a window that still spans the old ones
+  inject_errors(b, lane, static_cast<int>(kLevel) - 1, test);
+  b.h.run(20000);
+  check_no_request(b, kTypeRetrain, done, test, "with the old errors cleared from the window");
+  check_windows(b, test);
+  uint32_t window = b.apb().lane_rd(lane, PK_LN_WINDOW) & 0xFFFFu;
+  b.h.check(window == kLevel - 1, "%s: lane %d WINDOW %u, expected %u", test, lane, window,
+            kLevel - 1);
+
+  // One more crosses again
+  crossing = cross_alarm(b, {lane}, test);
+  if (crossing >= 0 && measure_retrain(b, crossing, test, "second crossing") >= 0) {
+    finish_retrain(b, test);
+    check_windows(b, test);
+  }
+  check_exact(b, test);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// dead_lane_alarm
+// ============================================================================
+// A lane closed before training is marked dead. Its errors are counted but
+// feed no alarm over a long run, and a healthy lane still raises a retrain.
+constexpr uint64_t kDeadSoak = 150000;
+
+bool train_from_reset(Bench& b, const char* test) {
+  b.h.set_watchdog(1500000);
+  b.apb().wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
+  bool done = b.h.run_until([&] { return b.h.init_complete(); }, 420000);
+  if (!b.h.check(done, "%s: training not complete", test)) return false;
+  b.h.read_latency();
+  return true;
+}
+
+int test_dead_lane_alarm(const TestArgs& args) {
+  const char* test = "dead_lane_alarm";
+  Bench       b(args);
+  const int   dead = 1 + static_cast<int>(args.seed % 14);
+  b.h.channel().set_closed(dead, true);
+  b.h.reset();
+  b.h.program_timing();
+  b.h.disable_tracking();
+  b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  if (!train_from_reset(b, test)) return b.h.errors();
+  uint32_t dead_mask = b.apb().rd(PK_REG_LANE_DEAD);
+  b.h.note("%s: lane %d closed, LANE_DEAD 0x%05x", test, dead, dead_mask);
+  if (!b.h.check(dead_mask == (1u << dead), "%s: LANE_DEAD 0x%05x, lane %d closed", test, dead_mask,
+                 dead)) {
+    return b.h.errors();
+  }
+
+  b.h.set_eye_mask(1u << dead);
+  b.inject.ignore_lanes = 1u << dead;
+  b.ref.set_dead(1u << dead);
+  set_monitor(b, 10, 64, 256);
+  clear_irq(b);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  int64_t start = b.now();
+  for (uint64_t run = 0; run < kDeadSoak; run += 10000) {
+    b.h.run(10000);
+    uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+    b.h.check(alarms == 0, "%s: ALARMS 0x%05x with only the dead lane failing", test, alarms);
+  }
+  uint32_t illegal = b.apb().lane_rd(dead, PK_LN_ILLEGAL);
+  uint32_t window  = b.apb().lane_rd(dead, PK_LN_WINDOW) & 0xFFFFu;
+  uint32_t slice   = b.apb().rd(PK_REG_SLICE_WINDOW) & 0xFFFFu;
+  uint32_t irq     = irq_status(b);
+  b.h.note("%s: %llu clocks of traffic, dead lane ILLEGAL %u, WINDOW %u, SLICE_WINDOW %u", test,
+           static_cast<unsigned long long>(kDeadSoak), illegal, window, slice);
+  b.h.check(illegal > 1000 && window > 64, "%s: dead lane errors not counted", test);
+  b.h.check(!(irq & (PK_IRQ_ALARM | PK_IRQ_ESCALATION)), "%s: IRQ_STATUS 0x%03x", test, irq);
+  b.h.check(retrain_state(b) == 0, "%s: retrain state %d", test, retrain_state(b));
+  check_no_request(b, kTypeRetrain, start, test, "with only the dead lane failing");
+
+  // A healthy lane of the other byte group
+  int healthy = dead < kGroupDq ? 12 : 3;
+  int64_t crossing = cross_alarm(b, {healthy}, test);
+  if (crossing >= 0 && measure_retrain(b, crossing, test, "healthy lane") >= 0) {
+    uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+    b.h.check(alarms == (1u << healthy), "%s: ALARMS 0x%05x after the lane %d crossing", test,
+              alarms, healthy);
+    finish_retrain(b, test);
+  }
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// escalation
+// ============================================================================
+// A lane that keeps failing after every retrain. The window is longer than a
+// retrain, so no clear interval falls between them.
+int test_escalation(const TestArgs& args) {
+  const char* test = "escalation";
+  Bench       b(args);
+  bring_up(b);
+  const int kLimit = 2, kLog2 = 11;
+  b.apb().wr(PK_REG_RETRAIN, kLimit);
+  set_monitor(b, kLog2, 4, 0xFFFF);
+  const int64_t window = int64_t(16) << kLog2;
+  Controller&   ctrl   = b.ctrl();
+  ctrl.config().traffic = true;
+  b.h.run(500);
+  clear_irq(b);
+  const int lane = static_cast<int>(args.seed % kDqLanes);
+
+  bool broken        = true;
+  b.inject.read_plan = [&](int64_t, uint32_t, PairPlan& plan) {
+    if (!broken) return false;
+    plan = illegal_pair(b, lane);
+    return true;
+  };
+
+  // Retrains up to the limit
+  for (int n = 0; n < kLimit; ++n) {
+    const Request* r = wait_rise(b, kTypeRetrain, b.now(), 4000);
+    if (!b.h.check(r != nullptr, "%s: no retrain request %d", test, n + 1)) return b.h.errors();
+    if (b.ref.crossing() >= 0) {
+      b.h.note("%s: retrain %d requested %lld clocks after the crossing", test, n + 1,
+               static_cast<long long>(r->rise - b.ref.crossing()));
+    }
+    finish_retrain(b, test);
+  }
+
+  // The next crossing stops escalation
+  bool crossed = b.h.run_until([&] { return b.ref.crossing() >= 0; }, 4000);
+  b.h.check(crossed, "%s: no crossing after retrain %d", test, kLimit);
+  int64_t stopped = b.ref.crossing();
+  b.h.run(2000);
+  check_no_request(b, kTypeRetrain, stopped - 64, test, "after escalation stopped");
+  uint32_t irq   = irq_status(b);
+  int      state = retrain_state(b);
+  b.h.note("%s: crossing %d at %lld, IRQ_STATUS 0x%03x, retrain state %d", test, kLimit + 1,
+           static_cast<long long>(stopped), irq, state);
+  b.h.check(irq & PK_IRQ_ESCALATION, "%s: no ESCALATION interrupt", test);
+  b.h.check(state == 3, "%s: retrain state %d, escalation stopped is 3", test, state);
+  int granted = 0;
+  for (const auto& r : b.watch.requests) granted += (r.type == kTypeRetrain && r.granted()) ? 1 : 0;
+  b.h.check(granted == kLimit, "%s: %d retrains before escalation stopped, RETRAIN_LIMIT %d", test,
+            granted, kLimit);
+
+  // Recovery: escalation restarts once the alarm has been clear for a window
+  broken = false;
+  b.h.run_until([&] { return b.inject.idle(); }, 400);
+  int64_t last_error = b.now();
+  int64_t clear_at = -1, restart_at = -1;
+  clear_irq(b);
+  while (b.now() < last_error + 3 * window) {
+    b.h.run(256);
+    uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+    int      now    = retrain_state(b);
+    if (alarms == 0 && clear_at < 0) clear_at = b.now();
+    if (now == 0) {
+      restart_at = b.now();
+      break;
+    }
+    b.h.check(now == 3, "%s: retrain state %d while stopped", test, now);
+  }
+  b.h.note("%s: last error %lld, alarm clear by %lld, escalation restarted by %lld (window %lld)",
+           test, static_cast<long long>(last_error), static_cast<long long>(clear_at),
+           static_cast<long long>(restart_at), static_cast<long long>(window));
+  b.h.check(restart_at >= 0, "%s: escalation not restarted within three windows", test);
+  if (restart_at >= 0 && clear_at >= 0) {
+    b.h.check(restart_at >= clear_at - 600 && restart_at <= clear_at + window + 600,
+              "%s: escalation restarted %lld clocks after the alarm cleared, window %lld", test,
+              static_cast<long long>(restart_at - clear_at), static_cast<long long>(window));
+  }
+  b.h.check(!(irq_status(b) & PK_IRQ_ESCALATION), "%s: ESCALATION raised again", test);
+  b.ref.clear_windows(b.now());
+
+  // A new crossing gets a retrain
+  int64_t crossing = cross_alarm(b, {lane}, test);
+  if (crossing >= 0 && measure_retrain(b, crossing, test, "after the restart") >= 0) {
+    finish_retrain(b, test);
+  }
+  b.inject.read_plan    = nullptr;
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// Live settings of every lane from the registers
+std::array<LaneRestore, kRxLanes> read_live(Bench& b) {
+  std::array<LaneRestore, kRxLanes> lanes{};
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t rx = b.apb().lane_rd(lane, PK_LN_LIVE_RX);
+    lanes[lane].read_phase  = static_cast<int>(PK_LN_RX_PHASE(rx));
+    lanes[lane].upper       = static_cast<int>(PK_LN_RX_UPPER(rx));
+    lanes[lane].lower       = static_cast<int>(PK_LN_RX_LOWER(rx));
+    lanes[lane].write_phase =
+        lane < kTxLanes ? static_cast<int>(PK_LN_TX_PHASE(b.apb().lane_rd(lane, PK_LN_LIVE_TX))) : 0;
+  }
+  return lanes;
+}
+
+// ============================================================================
+// rollback_once
+// ============================================================================
+// A bad override is swapped in, rolled back in the first refresh gap after the
+// swap, and never swapped in again. The tracker verifies against a baseline
+// it measures with probes sized from the trained eye edges, which a restore
+// does not load, so this test trains first and leaves tracking on. The alarm
+// is off so that the errors of the bad setting start no retrain.
+bool lane_codes_equal(const AfeCodes& a, const AfeCodes& b, int lane, bool write) {
+  return write ? a.tx_equal(b, lane) : a.rx_equal(b, lane);
+}
+
+int test_rollback_once(const TestArgs& args) {
+  const char* test = "rollback_once";
+  Bench       b(args);
+  b.h.reset();
+  b.h.program_timing();
+  b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  if (!train_from_reset(b, test)) return b.h.errors();
+  set_phyupd_time(b, 1024, 16);
+  set_monitor(b, 10, 64, 256, false);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  b.h.run(500);
+  const int trfc = b.h.timing().trfc, trefi = b.h.timing().trefi;
+  int       rollbacks = 0;
+  int       watched   = -1;
+  bool      watch_tx  = false;
+  int64_t   returned  = -1;
+  AfeCodes  rejected;
+  b.h.add_monitor([&] {
+    if (watched >= 0 && returned < 0 && lane_codes_equal(b.h.codes(), rejected, watched, watch_tx)) {
+      returned = static_cast<int64_t>(b.h.now());
+    }
+  });
+
+  for (int round = 0; round < 2; ++round) {
+    const bool  write = round == 1;
+    const int   lane  = static_cast<int>((args.seed + 5 * round) % (write ? kTxLanes : kRxLanes));
+    const char* what  = write ? "write phase" : "upper threshold";
+
+    // Override, away from refresh
+    b.h.run_until(
+        [&] {
+          int64_t since = b.watch.ctrl_refs.empty() ? 0 : b.now() - b.watch.ctrl_refs.back();
+          return since > trfc + 40 && since < trefi - 300 && !b.h.phyupd_req();
+        },
+        static_cast<uint64_t>(4 * trefi));
+    LaneRestore old = read_live(b)[lane];
+    LaneRestore bad = old;
+    if (write) bad.write_phase = old.write_phase + 32;
+    else bad.upper = std::min(127, old.upper + 32);
+    if (!b.h.check(!lane_open(b, lane, bad), "%s: lane %d %s override still inside the eye", test,
+                   lane, what)) {
+      continue;
+    }
+    clear_irq(b);
+    AfeCodes before = b.h.codes(), expect = b.h.codes();
+    apply_codes(expect, lane, bad);
+    write_shadow(b, lane, bad);
+    size_t index = b.watch.requests.size();
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    bool swapped = b.h.run_until(
+        [&] {
+          return b.watch.requests.size() > index && b.watch.requests[index].done() &&
+                 lane_codes_equal(b.h.codes(), expect, lane, write);
+        },
+        3000);
+    if (!b.h.check(swapped, "%s: %s override of lane %d not swapped in", test, what, lane)) continue;
+    int64_t swap = b.now();
+
+    // Rolled back inside the first gap after the swap
+    wait_gap_end(b, swap, static_cast<uint64_t>(2 * trefi));
+    int64_t ref = ref_after(b, swap);
+    b.h.run(16);
+    int64_t back = -1;
+    for (const auto& change : b.watch.changes) {
+      bool mine = write ? ((change.tx >> lane) & 1u) : ((change.rx >> lane) & 1u);
+      if (change.clock > swap && mine) {
+        back = change.clock;
+        break;
+      }
+    }
+    b.h.note("%s: lane %d %s %d swapped in by %lld, gap from %lld, first change after it at %lld",
+             test, lane, what, write ? bad.write_phase : bad.upper, static_cast<long long>(swap),
+             static_cast<long long>(ref), static_cast<long long>(back));
+    b.h.check(back > ref && back <= ref + trfc,
+              "%s: %s of lane %d not rolled back inside the gap %lld to %lld", test, what, lane,
+              static_cast<long long>(ref), static_cast<long long>(ref + trfc));
+    b.h.check(lane_codes_equal(b.h.codes(), before, lane, write),
+              "%s: lane %d AFE codes after the %s rollback are not the pre-swap codes", test, lane,
+              what);
+    check_lane_regs(b, lane, old, &old, &old, test);
+    uint32_t irq = irq_status(b);
+    b.h.check(irq & PK_IRQ_ROLLBACK, "%s: no ROLLBACK interrupt (0x%03x)", test, irq);
+    rollbacks += (irq & PK_IRQ_ROLLBACK) ? 1 : 0;
+    if (back < 0) continue;
+
+    // Never swapped in again, though the tracker may move the lane
+    returned = -1;
+    watched  = lane;
+    watch_tx = write;
+    rejected = expect;
+    b.h.run(static_cast<uint64_t>(6 * trefi));
+    watched = -1;
+    b.h.check(returned < 0, "%s: lane %d AFE codes back at the rejected %s in clock %lld", test,
+              lane, what, static_cast<long long>(returned));
+    LaneRestore now = read_live(b)[lane];
+    uint32_t    shadow_rx = b.apb().lane_rd(lane, PK_LN_SHADOW_RX);
+    b.h.check(write ? now.write_phase != bad.write_phase : now.upper != bad.upper,
+              "%s: lane %d %s back at the rejected value", test, lane, what);
+    b.h.check(write || PK_LN_RX_UPPER(shadow_rx) != static_cast<uint32_t>(bad.upper),
+              "%s: lane %d shadow holds the rejected upper threshold", test, lane);
+  }
+  b.h.check(rollbacks == 2, "%s: %d of 2 overrides rolled back", test, rollbacks);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// retrain_refresh
+// ============================================================================
+// Retrains under traffic at three refresh intervals. The controller keeps a
+// RD or WR queued with its own refresh held back, so its first command after
+// the request falls is that burst, at the first legal clock.
+int test_retrain_refresh(const TestArgs& args) {
+  const char* test = "retrain_refresh";
+  Bench       b(args);
+  bring_up(b);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  b.h.run(500);
+  const int trefis[] = {1024, 613, 397};
+
+  for (int round = 0; round < 3; ++round) {
+    SliceTiming& timing = b.h.timing();
+    size_t       refs   = b.watch.ctrl_refs.size();
+    b.h.run_until([&] { return b.watch.ctrl_refs.size() > refs; }, 2000);
+    timing.trefi = trefis[round];
+    b.h.program_timing();
+
+    // Data written before the retrain
+    const uint32_t base = 0x200000u + 0x10000u * static_cast<uint32_t>(round);
+    for (uint32_t i = 0; i < 32; ++i) ctrl.write(base + 64u * i, ctrl.random_burst());
+    ctrl.drain();
+    b.h.run(300);
+
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
+    const Request* r = wait_rise(b, kTypeRetrain, b.now() - 4, 5000);
+    if (!b.h.check(r != nullptr, "%s: no retrain request in round %d", test, round)) break;
+    bool first_is_read = round != 1;
+    ctrl.config().refresh = false;
+    if (first_is_read) ctrl.read(base);
+    else ctrl.write(base + 64u * 40u, ctrl.random_burst());
+
+    // Latencies follow the retrain as it commits
+    uint32_t latency = b.apb().rd(PK_REG_LATENCY);
+    while (!r->done() && b.now() - r->rise < 400000) {
+      uint32_t now = b.apb().rd(PK_REG_LATENCY);
+      if (now != latency && !r->done()) {
+        latency = now;
+        ctrl.set_latency(static_cast<int>(PK_LATENCY_WRLAT(now)), static_cast<int>(PK_LATENCY_RDLAT(now)));
+      }
+    }
+    if (!b.h.check(r->done() && r->granted(), "%s: retrain of round %d not granted and finished",
+                   test, round)) {
+      break;
+    }
+    b.h.run(24);
+    ctrl.config().refresh = true;
+
+    // Slice refresh during the retrain and the hand-back
+    int64_t last_slice = -1, worst = 0, previous = -1;
+    for (int64_t ref : b.watch.slice_refs) {
+      if (ref < r->grant || ref > r->fall + timing.dfi_to_dram()) continue;
+      if (previous >= 0) worst = std::max(worst, ref - previous);
+      previous   = ref;
+      last_slice = ref;
+    }
+    int64_t reach = r->fall + timing.dfi_to_dram();  // first command on the DRAM port
+    b.h.note("%s: tREFI %d, retrain %lld to %lld, last slice REF at %lld, first command at %lld "
+             "reaches the DRAM at %lld, %lld clocks after that REF (tRFC %d), REF interval up to "
+             "%lld",
+             test, timing.trefi, static_cast<long long>(r->grant), static_cast<long long>(r->fall),
+             static_cast<long long>(last_slice), static_cast<long long>(r->first_cmd),
+             static_cast<long long>(reach), static_cast<long long>(reach - last_slice), timing.trfc,
+             static_cast<long long>(worst));
+    b.h.check(last_slice >= 0, "%s: no slice REF in a retrain of %lld clocks", test,
+              static_cast<long long>(r->fall - r->grant));
+    b.h.check(worst <= timing.trefi, "%s: slice REF interval %lld above tREFI %d", test,
+              static_cast<long long>(worst), timing.trefi);
+    b.h.check(reach - last_slice >= timing.trfc,
+              "%s: request fell %lld clocks after the slice REF reached the DRAM, tRFC %d", test,
+              static_cast<long long>(r->fall - last_slice), timing.trfc);
+    b.h.check(r->first_cmd == r->fall, "%s: queued %s issued at %lld, request fell at %lld", test,
+              first_is_read ? "RD" : "WR", static_cast<long long>(r->first_cmd),
+              static_cast<long long>(r->fall));
+    b.h.read_latency();
+
+    // Data written before the retrain reads back
+    uint64_t checked = ctrl.reads_checked();
+    for (uint32_t i = 0; i < 32; ++i) ctrl.read(base + 64u * i);
+    ctrl.drain();
+    b.h.check(ctrl.reads_checked() - checked >= 32, "%s: %llu of 32 reads after the retrain checked",
+              test, static_cast<unsigned long long>(ctrl.reads_checked() - checked));
+  }
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// retrain_drain
+// ============================================================================
+// The controller issues a WR in the clock before it grants the retrain, so
+// the write burst and its CRC word are still in flight when the engines
+// start. Retrains start at the offset step and at the write-phase step.
+int test_retrain_drain(const TestArgs& args) {
+  const char* test = "retrain_drain";
+  Bench       b(args);
+  bring_up(b);
+  set_monitor(b, 10, 8, 0xFFFF);
+  Controller& ctrl         = b.ctrl();
+  ctrl.config().traffic    = true;
+  ctrl.config().read_share = 0.5;
+  b.h.run(500);
+  const uint32_t cfg  = b.apb().rd(PK_REG_TRAIN_CFG);
+  const int      lane = static_cast<int>(args.seed % kDqLanes);
+
+  for (int restart : {2, 7}) {
+    b.apb().wr(PK_REG_TRAIN_CFG, (cfg & ~(0xFu << PK_TRAIN_RESTART_LSB)) |
+                                     (static_cast<uint32_t>(restart) << PK_TRAIN_RESTART_LSB));
+    ctrl.config().grant = Grant::AfterWrite;
+    int64_t crossing    = cross_alarm(b, {lane}, test);
+    if (crossing < 0 || measure_retrain(b, crossing, test, "crossing") < 0) break;
+    const Request* r = b.watch.last(kTypeRetrain);
+    b.h.run_until([&] { return r->granted(); }, 200);
+    ctrl.config().grant = Grant::Prompt;
+    if (!b.h.check(r->granted() && r->last_op == kOpWr && r->last_cmd == r->grant - 1,
+                   "%s: no WR in the clock before the grant (last command %d at %lld, grant %lld)",
+                   test, r->last_op, static_cast<long long>(r->last_cmd),
+                   static_cast<long long>(r->grant))) {
+      break;
+    }
+    const SliceTiming& t     = b.h.timing();
+    int64_t            dram  = r->last_cmd + t.dfi_to_dram();
+    int64_t            crc   = 0;
+    for (int edc = kDqLanes; edc < kRxLanes; ++edc) {
+      int64_t ui = 40 * (dram + t.wl + t.wcrcl) + 39;
+      crc = std::max(crc, b.h.channel().rx_sample_of(edc, ui, b.h.codes().rx_pi[edc]) / 40);
+    }
+    int64_t burst_end = dram + t.wl;
+    int64_t grant     = r->grant;
+    finish_retrain(b, test);
+
+    int64_t first_edc = -1, first_tx = -1, first_any = -1;
+    for (const auto& change : b.watch.changes) {
+      if (change.clock <= grant) continue;
+      if (first_any < 0) first_any = change.clock;
+      if (first_edc < 0 && (change.rx & kEdcMask)) first_edc = change.clock;
+      if (first_tx < 0 && change.tx) first_tx = change.clock;
+      if (first_edc >= 0 && first_tx >= 0) break;
+    }
+    b.h.note("%s: restart step %d, WR at %lld, grant %lld, write burst done %lld, CRC word sampled "
+             "by %lld; first probe %lld, first EDC probe %lld, first TX probe %lld",
+             test, restart, static_cast<long long>(r->last_cmd), static_cast<long long>(grant),
+             static_cast<long long>(burst_end), static_cast<long long>(crc),
+             static_cast<long long>(first_any), static_cast<long long>(first_edc),
+             static_cast<long long>(first_tx));
+    b.h.check(first_edc < 0 || first_edc > crc,
+              "%s: EDC lanes probed at %lld, before the CRC word of the WR was sampled (%lld)", test,
+              static_cast<long long>(first_edc), static_cast<long long>(crc));
+    b.h.check(first_tx < 0 || first_tx > burst_end,
+              "%s: TX lanes probed at %lld, before the WR burst left the pins (%lld)", test,
+              static_cast<long long>(first_tx), static_cast<long long>(burst_end));
+    b.h.check(first_any >= 0, "%s: retrain from step %d changed no AFE code", test, restart);
+    check_exact(b, test);
+    check_windows(b, test);
+  }
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// Tracking through refresh gaps
+// ============================================================================
+struct LatencySet {
+  int cmd_delay;
+  int rl;
+  int wl;
+  int settle;
+};
+
+struct GapRun {
+  int     gaps         = 0;
+  int     probed       = 0;
+  int     first_at_end = 0;
+  int     held         = 0;          // gaps that ended inside an update window
+  int64_t least_slack  = INT64_MAX;  // rule 3 margin left by the last change
+};
+
+// Tracker on, refresh every 400 clocks, traffic at 70%. With `at_end` the
+// controller's first command after each gap is a RD or WR at exactly tRFC.
+// The tracker sizes its probes from the trained eye edges, which a restore
+// does not load, so these runs start with a full training.
+GapRun track_gaps(Bench& b, const LatencySet& set, int gaps, bool at_end, const char* test) {
+  SliceTiming& t = b.h.timing();
+  t.cmd_delay    = set.cmd_delay;
+  t.rl           = set.rl;
+  t.wl           = set.wl;
+  t.settle       = set.settle;
+  t.trefi        = 400;
+  b.h.reset();
+  b.h.program_timing();
+  b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  if (!train_from_reset(b, test)) return GapRun();
+  b.h.check(b.apb().rd(PK_REG_TRACK) & 1u, "%s: TRACK.ENABLE clear", test);
+  b.watch.settle_rd   = SettleStats();
+  b.watch.settle_rdtr = SettleStats();
+  b.watch.settle_wr   = SettleStats();
+
+  Controller& ctrl      = b.ctrl();
+  start_traffic(b);
+  const uint32_t kOld   = 0x300000u;
+  if (at_end) {
+    for (uint32_t i = 0; i < 16; ++i) ctrl.write(kOld + 64u * i, ctrl.random_burst());
+    ctrl.drain();
+  }
+  b.watch.record_commands = at_end;
+  b.watch.dfi_commands.clear();
+  size_t  first_ref  = b.watch.ctrl_refs.size();
+  size_t  first_rdtr = b.watch.rdtr.size();
+  int64_t start      = b.now();
+  int     queued     = 0;
+  size_t  seen       = first_ref;
+  while (b.watch.ctrl_refs.size() < first_ref + static_cast<size_t>(gaps) + 1) {
+    if (at_end && b.watch.ctrl_refs.size() > seen) {
+      int64_t ref = b.watch.ctrl_refs.back();
+      seen        = b.watch.ctrl_refs.size();
+      b.h.run_until([&] { return b.now() >= ref + t.trfc - 1; }, static_cast<uint64_t>(t.trfc));
+      if (queued++ % 2 == 0) ctrl.read(kOld + 64u * static_cast<uint32_t>(queued % 16));
+      else ctrl.write(0x310000u + 64u * static_cast<uint32_t>(queued), ctrl.random_burst());
+    }
+    b.h.tick();
+    if (b.now() - start > 4000LL * gaps) break;
+  }
+  ctrl.drain();
+
+  // Each gap: probes, the last change against rule 3, the first command
+  GapRun  run;
+  int     margin = std::max(3, set.settle + 2 - set.cmd_delay - std::min(set.rl, set.wl));
+  for (size_t i = first_ref; i + 1 < b.watch.ctrl_refs.size(); ++i) {
+    int64_t ref = b.watch.ctrl_refs[i], end = ref + t.trfc;
+    ++run.gaps;
+    int64_t last = -1;
+    for (const auto& change : b.watch.changes) {
+      if (change.clock <= ref || change.clock > end + 16) continue;
+      bool swap = false;
+      for (const auto& r : b.watch.requests) {
+        if (r.granted() && change.clock >= r.grant && change.clock <= r.fall + 2) swap = true;
+      }
+      if (!swap) last = change.clock;
+    }
+    if (last >= 0) {
+      ++run.probed;
+      int64_t slack = end + 2 - margin - last;
+      run.least_slack = std::min(run.least_slack, slack);
+      b.h.check(slack >= 0,
+                "%s: gap of the REF at %lld: AFE change at %lld, decided with %lld gap clocks "
+                "left, rule 3 margin %d",
+                test, static_cast<long long>(ref), static_cast<long long>(last),
+                static_cast<long long>(end - (last - 2)), margin);
+    }
+    // A window granted at the gap end holds the controller back
+    bool held = false;
+    for (const auto& r : b.watch.requests) {
+      if (r.rise <= end && (!r.done() || r.fall + b.watch.ack_latency >= end)) held = true;
+    }
+    if (at_end && held) ++run.held;
+    if (at_end && !held &&
+        std::binary_search(b.watch.dfi_commands.begin(), b.watch.dfi_commands.end(), end)) {
+      ++run.first_at_end;
+    }
+  }
+  b.h.note("%s: CMD_DELAY %d RL %d WL %d SETTLE %d: %d gaps, %d probed, %zu RDTR, least rule 3 "
+           "slack %lld (margin %d), settle margin RDTR %lld RD %lld WR %lld, %d gaps with a "
+           "command at tRFC, %d ended in a window",
+           test, set.cmd_delay, set.rl, set.wl, set.settle, run.gaps, run.probed,
+           b.watch.rdtr.size() - first_rdtr, static_cast<long long>(run.least_slack), margin,
+           static_cast<long long>(b.watch.settle_rdtr.least),
+           static_cast<long long>(b.watch.settle_rd.least),
+           static_cast<long long>(b.watch.settle_wr.least), run.first_at_end, run.held);
+  b.h.check(run.probed >= run.gaps / 2 && b.watch.rdtr.size() > first_rdtr,
+            "%s: tracker probed %d of %d gaps", test, run.probed, run.gaps);
+  b.h.check(b.watch.settle_rdtr.bursts == 0 || b.watch.settle_rdtr.least >= set.settle,
+            "%s: RDTR sampled %lld clocks after an AFE change, SETTLE %d", test,
+            static_cast<long long>(b.watch.settle_rdtr.least), set.settle);
+  if (at_end) {
+    b.h.check(run.first_at_end == run.gaps - run.held && run.first_at_end >= run.gaps / 2,
+              "%s: command at tRFC after %d of %d gaps, %d held by a window", test,
+              run.first_at_end, run.gaps, run.held);
+  }
+  uint32_t proto = b.apb().rd(PK_REG_PROTO);
+  b.h.check(proto == 0, "%s: PROTO 0x%x with a controller that keeps the rules", test, proto);
+  b.watch.record_commands = false;
+  ctrl.config().traffic   = false;
+  return run;
+}
+
+// One bench a latency set, each trained from reset
+int run_gap_sets(const TestArgs& args, const std::vector<LatencySet>& sets, bool at_end,
+                 const char* test) {
+  int errors = 0;
+  for (size_t i = 0; i < sets.size(); ++i) {
+    TestArgs run = args;
+    run.seed     = args.seed * 16 + i;
+    Bench b(run);
+    track_gaps(b, sets[i], 30, at_end, test);
+    b.h.check(b.watch.delayed_checks > 5000, "%s: %llu commands checked in the delay", test,
+              static_cast<unsigned long long>(b.watch.delayed_checks));
+    report_traffic(b, test);
+    b.h.finish();
+    errors += b.h.errors();
+  }
+  return errors;
+}
+
+// C8: commands wait longest in the command delay at CMD_DELAY 8
+int test_probe_in_delay(const TestArgs& args) {
+  return run_gap_sets(args, {{8, 8, 2, 4}, {8, 16, 1, 4}, {7, 4, 2, 6}}, false, "probe_in_delay");
+}
+
+// C10: the controller's first command after every gap at exactly tRFC
+int test_gap_last_restore(const TestArgs& args) {
+  return run_gap_sets(args, {{4, 16, 2, 4}, {1, 8, 5, 8}, {4, 4, 2, 8}}, true, "gap_last_restore");
+}
+
+// C11: settle margin of every tracker RDTR
+int test_probe_then_rdtr(const TestArgs& args) {
+  return run_gap_sets(args, {{4, 8, 2, 4}, {1, 4, 5, 8}, {2, 12, 4, 12}}, false, "probe_then_rdtr");
+}
+
+}  // namespace
+
+const std::vector<TestInfo>& upd_tests() {
+  static const std::vector<TestInfo> list = {
+      {"update_cost", test_update_cost, false},
+      {"update_cost_rl16", test_update_cost_rl16, false},
+      {"update_timeout", test_update_timeout, false},
+      {"update_denied", test_update_denied, false},
+      {"late_ack_withdrawn", test_late_ack_withdrawn, true},
+      {"monitor_exact", test_monitor_exact, false},
+      {"alarm_retrain", test_alarm_retrain, false},
+      {"alarm_mid_update", test_alarm_mid_update, false},
+      {"alarm_in_denial", test_alarm_in_denial, false},
+      {"retrain_window_clear", test_retrain_window_clear, false},
+      {"dead_lane_alarm", test_dead_lane_alarm, false},
+      {"escalation", test_escalation, false},
+      {"rollback_once", test_rollback_once, false},
+      {"retrain_refresh", test_retrain_refresh, false},
+      {"retrain_drain", test_retrain_drain, false},
+      {"probe_in_delay", test_probe_in_delay, false},
+      {"gap_last_restore", test_gap_last_restore, false},
+      {"probe_then_rdtr", test_probe_then_rdtr, false},
+  };
+  return list;
+}
+
+}  // namespace pk

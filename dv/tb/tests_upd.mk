@@ -1,0 +1,22 @@
+# ============================================================================
+# tests_upd.mk : update, retrain and monitor tests, name.seed
+# ============================================================================
+DV_TESTS_UPD := \
+  update_cost.1 \
+  update_cost_rl16.1 \
+  update_timeout.1 \
+  update_denied.1 \
+  late_ack_withdrawn.1 \
+  rollback_once.1 \
+  monitor_exact.1 monitor_exact.2 \
+  alarm_retrain.1 \
+  alarm_mid_update.1 \
+  alarm_in_denial.1 \
+  retrain_window_clear.1 \
+  dead_lane_alarm.1 \
+  escalation.1 \
+  retrain_refresh.1 \
+  retrain_drain.1 \
+  probe_in_delay.1 \
+  gap_last_restore.1 \
+  probe_then_rdtr.1
