@@ -285,8 +285,8 @@ expires counts as a grant.
 
 The controller answers within ACK_LATENCY clocks (PHYUPD register, default 4,
 at most 8). It drops ``dfi_phyupd_ack`` within ACK_LATENCY clocks after the
-request falls and may issue commands from the clock in which the request is
-low. The acknowledge may stay high continuously for up to ACK_LATENCY clocks
+request falls and issues commands again from the first clock in which its
+acknowledge is low. The acknowledge may stay high continuously for up to ACK_LATENCY clocks
 after a granted request falls. Any other acknowledge sampled high while the
 request is low, such as a late acknowledge of a withdrawn request, is ignored
 and sets PROTO bit 4.
@@ -561,7 +561,7 @@ Offset  Name            Type  Reset     Fields
                                         [31:16] MIN_INTERVAL (1024)
 0x030   TERM            RW    0003FFFF  [17:0] termination enable per lane
 0x034   RETRAIN         RW    00000003  [3:0] RETRAIN_LIMIT
-0x040   SWEEP           RW    01808002  [3:0] BURSTS_PER_POINT (2),
+0x040   SWEEP           RW    0180800F  [3:0] BURSTS_PER_POINT (15),
                                         [11:4] PASS_TOL (0),
                                         [19:12] MIN_WIDTH (8),
                                         [26:20] HALF_LEVEL (24)
@@ -657,6 +657,10 @@ REFRESH and the training registers first. Before ``dfi_init_complete``
 TRAIN_START trains from RESTART_STEP at once. After it, TRAIN_START requests a
 retrain (type 1). A TRAIN_START while training runs is ignored.
 
+A lane that fails a step after its retries is dead, and LANE_STAT gives that
+step. A lane with both eyes closed normally fails at the read gate (step 3),
+because its framing pattern cannot be read.
+
 RESTORE_START, while ``dfi_init_complete`` is low and training is idle, loads
 every lane's RESTORE_RX and RESTORE_TX and RESTORE_GATE into live, shadow and
 previous, runs the DRAM initialization step and the commit step, and raises
@@ -706,5 +710,6 @@ Alarm and tracking window in progress  Window finished first, then retrain
 AFE control outputs hold the reset settings of section 8 (read phase 2,560,
 thresholds 88 and 40, write phase 512, all terminations on). The slice accepts
 no DFI command before ``dfi_init_complete``, so a command in the first clock
-after reset is passed through and flagged (PROTO bit 0). The first APB access
-after reset completes normally.
+after reset is passed through and flagged (PROTO bit 0). An APB access must
+start its setup phase after reset ends. An access started during reset is not
+completed, and the first access after reset completes normally.

@@ -43,8 +43,9 @@ The controller's response latency is defined on the sampled signals. An
 acknowledge that is high in clock *t* may answer the request in any of the
 clocks *t* - ACK_LATENCY to *t* - 1, and an acknowledge may fall in the first
 clock in which the request is low. When the request falls in clock *f*, the
-acknowledge is therefore low from clock *f* + ACK_LATENCY on, and the
-controller may issue its first command as early as clock *f*.
+acknowledge is therefore low from clock *f* + ACK_LATENCY on. The controller issues its first command in
+the first clock in which its acknowledge is low, which is clock *f* at the
+earliest.
 
 2.2 Rules
 ---------
