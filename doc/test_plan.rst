@@ -142,12 +142,165 @@ write_wrap                 1          Training with write eyes centred within 5 
 The model self-test ``models`` runs in the same list. It checks the code,
 channel and DRAM models against each other before any test relies on them.
 
-4 Tests Not Yet Written
+4 Update, Retrain and Monitor Tests
+===================================
+
+4.1 Set-up
+----------
+
+These tests check safe change in operation at the slice ports: the
+PHY-update handshake, the tracking window, rollback, retrain escalation and
+the error monitor. Most of them start from a restore at the channel model's
+centres. The drift tracker sizes its probes and its verify from the trained
+eye edges, which a restore does not load, so the tests that need probes or a
+rollback train from reset first, and so does the dead-lane test, because only
+training marks a lane dead.
+
+A port watch runs in every test. It records the handshake, every AFE code
+change and every command, and it fails a test when an AFE code of a lane
+changes while a command for that lane waits in the command delay. The
+harness checks a burst only from the clock its command reaches the DRAM port,
+so this check closes the gap of up to CMD_DELAY clocks before it.
+
+Errors are injected through the channel model at the slice's sample instants
+of a controller read or of a returned write CRC word. The expected read data
+and error flag come from the codec model, and the expected counts from the
+transaction-level monitor. The monitor reference is held twice, once for the
+exact counters since MON_CLEAR and once for the windows since the last
+retrain, which clears them.
+
+The bucket boundaries of the monitor window are tied to no port event, so
+``monitor_exact`` measures them first. One illegal pair is injected and the
+lane's WINDOW register is read until it falls to zero, which also shows that
+the pair stayed counted for 15 to 16 buckets. Errors are then placed at least
+a third of a bucket, and at most 24 clocks, from a boundary, and window
+registers are read at least 4 clocks from one, so every windowed count has a
+single expected value.
+
+4.2 Tests
+---------
+
+The tests are listed in the table below. Every test also runs the
+invariants of section 1 and the port watch, and fails on any DRAM model rule
+break.
+
+=====================  =====  ================================================  ==============
+Test                   Seeds  Stimulus and checks                               Covers
+=====================  =====  ================================================  ==============
+update_cost            1      RL 8, tREFI 256, random traffic at 70%. 1,000     Target 3,
+                              tracking updates, each an override of one to      finding 2
+                              four lanes (every lane in every 50th) to
+                              settings inside the open eye, then UPDATE_REQ
+                              once the verify gap of the last swap has ended.
+                              Swap to the overrides in one clock, live,
+                              shadow and previous registers, every read
+                              checked, no error counted, no interrupt but
+                              TRAIN_DONE. Blocked traffic per window at most
+                              32 clocks, from the controller's last command
+                              before the grant (or the clock before the
+                              request, if it was idle) to its first command
+                              after the window, with a read queued at every
+                              request. Maximum and mean printed.
+update_cost_rl16       1      As update_cost at RL 16                           Target 3,
+                                                                                finding 2
+update_timeout         1      Controller never acknowledges, RESP_TIMEOUT       Handshake,
+                              200, BACKOFF 300. Three withdrawals after         timeout
+                              exactly RESP_TIMEOUT clocks, retry ACK_LATENCY
+                              + BACKOFF clocks after each, UPD_TIMEOUT and
+                              ``irq`` each time, live and AFE codes kept,
+                              shadow kept. Then a grant in the last clock of
+                              the request is taken and swaps the override in.
+update_denied          1      Six denied rounds at the default RESP_TIMEOUT     Handshake,
+                              and BACKOFF under traffic, a new override while   denial
+                              backed off, then a grant 100 clocks after the
+                              request rises. The newest shadow is swapped in
+                              and previous holds the old live value.
+late_ack_withdrawn     1      Acknowledge from the withdrawal clock for         Second review
+                              ACK_LATENCY clocks, after a timeout and after a   S2, C1
+                              withdrawal for an alarm crossing. No window,
+                              PROTO bit 4 and the PROTO interrupt, next
+                              request only after ACK_LATENCY low clocks (and
+                              BACKOFF after a timeout), the retrain request
+                              not taken as granted until a fresh grant.
+rollback_once          1      Trained, tracker on. An upper threshold 32        Finding 11
+                              codes above live, then a write phase 32 steps
+                              off, each outside the eye. Rollback inside the
+                              first refresh gap after the swap, ROLLBACK
+                              interrupt, live, shadow and previous equal to
+                              the pre-swap value, and the rejected value
+                              never on the AFE outputs again in six refresh
+                              intervals.
+monitor_exact          1, 2   BUCKET_LOG2 8 and 6, alarms out of reach. Random  Target 4
+                              illegal pairs, bubbles and EDC pair changes on
+                              30% of reads and corrupted write CRC words on
+                              15% of writes. ILLEGAL, CRC_RD0/1, CRC_WR0/1,
+                              every WINDOW, SLICE_WINDOW and ALARMS equal to
+                              the reference at 20 points, read data and
+                              ``dfi_rddata_err`` of every injected burst, and
+                              zero in the first read after MON_CLEAR.
+alarm_retrain          1      LANE_ALARM 8, then SLICE_ALARM 24 over all        Target 4
+                              lanes. Retrain request (type 1) within 1,024
+                              clocks of the crossing, ALARMS, LANE_STAT and
+                              the ALARM interrupt, after the retrain windows
+                              and ALARMS zero and exact counts kept.
+alarm_mid_update       1      The crossing pair arrives while a granted         Finding 13
+                              tracking window drains. Window finished with
+                              its swap, then the retrain request within
+                              1,024 clocks of the crossing.
+alarm_in_denial        1      Crossing while a tracking request is denied,      Finding 13
+                              then in the BACKOFF after its timeout.
+                              Tracking request withdrawn at once, backoff cut
+                              short, retrain request within 1,024 clocks. The
+                              denied retrain request times out, UPD_TIMEOUT,
+                              retry after BACKOFF, then a grant.
+retrain_window_clear   1      BUCKET_LOG2 13. After a retrain, WINDOW, ALARMS   Second review
+                              and SLICE_WINDOW are zero, seven further pairs    S6
+                              (one below the level) bring no retrain in
+                              20,000 clocks, and the eighth does.
+dead_lane_alarm        1      Lane closed before training and marked dead,      Finding 8
+                              then 150,000 clocks of traffic at the default
+                              alarm levels: no ALARMS bit, no ALARM or
+                              ESCALATION interrupt, no retrain request, the
+                              lane's errors counted. Then a lane of the other
+                              byte group crosses its level and gets a
+                              retrain request within 1,024 clocks.
+escalation             1      RETRAIN_LIMIT 2, BUCKET_LOG2 11, a lane that      Escalation
+                              fails after every retrain. Exactly two
+                              retrains, then ESCALATION, retrain state 3 and
+                              no request. With the errors stopped, state 0
+                              within one window after the alarm clears, and
+                              a new crossing gets a retrain.
+retrain_refresh        1      Retrains under traffic at tREFI 1024, 613 and     Finding 7,
+                              397. The controller's first command after the     S1, C7
+                              request falls is a queued RD or WR at that
+                              clock. Slice REF at most tREFI apart, the
+                              first command reaches the DRAM at least tRFC
+                              after the last slice REF, no DRAM rule break,
+                              data written before each retrain reads back.
+retrain_drain          1      WR in the clock before the retrain grant,         C6
+                              restart at step 2 and at step 7. No EDC probe
+                              before the WR's CRC word is sampled, no TX
+                              probe before its burst has left, exact CRC
+                              counts.
+probe_in_delay         1      Trained, tracker on, 30 refresh gaps at CMD       C8
+                              DELAY 8 (RL 8 and RL 16) and 7. No AFE change
+                              under a command in the command delay, every
+                              RDTR sampled SETTLE clocks or more after a
+                              change, rule 3 margin of section 4.3 of the
+                              Update Protocol, PROTO zero.
+gap_last_restore       1      As probe_in_delay with the controller's first     C10,
+                              command after every gap a RD or WR at exactly     finding 12
+                              tRFC, at RL 16, at CMD_DELAY 1 with SETTLE 8
+                              and at RL 4 with SETTLE 8.
+probe_then_rdtr        1      As probe_in_delay at SETTLE 4, 8 and 12. Least    C11
+                              settle margin of every tracker RDTR printed.
+=====================  =====  ================================================  ==============
+
+5 Tests Not Yet Written
 =======================
 
-The tests below wait for the drift tracker, the update controller and the
-error monitor. They are part of the plan and are written when those units
-run at the top level.
+The tests below wait for the drift tracker to be verified at the top level.
+They are part of the plan.
 
 =========================  ==============================================  =============
 Test                       Checks                                          Covers
@@ -159,8 +312,8 @@ track_drift                Timing drift of one step per 10,000 clocks and  Targe
                            data lost.
 track_wrap                 A write eye drifting across a TX PI wrap is     Finding 1
                            followed.
-track_range                Drift pushing one threshold to code 127 and     Finding 6
-                           another to code 0. Limit flags and interrupts,
+track_range                Drift pushing one threshold to code 127 and     Finding 6,
+                           another to code 0. Limit flags and interrupts,  case S5
                            no probe outside the DAC range.
 track_gap_step             A refresh gap in which a shadow step is due.    Finding 5
                            The update follows the gap.
@@ -168,28 +321,10 @@ track_rl16                 Tracking at RL 16 with the default tRFC, every  Findi
                            probe restored before the first controller      12
                            burst after refresh, with a RD and a WR as
                            that burst
-update_cost                1,000 tracking updates under traffic at RL 8    Target 3,
-                           and RL 16. Blocked clocks per window at most    finding 2
-                           32, no burst corrupted or dropped.
-update_denied              Denied, late, withdrawal-clock and rule-        Handshake
-                           breaking acknowledges. UPD_TIMEOUT, backoff,
-                           live settings kept, PROTO bit 4, the quiet
-                           interval before a new request.
 update_deadline            A controller that breaks the bus rules inside   Deadline
                            a window. UPD_DEADLINE, no swap.
 update_refresh             An update request meeting a refresh gap.        Corner case
-rollback_once              A forced bad override is rolled back once and   Finding 11
-                           not requested again.
-monitor_window             Sliding window with the bucket in progress,     Target 4
-                           alarm levels on lanes and slice, retrain
-                           request within 1,024 clocks of the crossing.
-alarm_mid_update           An alarm during a tracking window and during a  Finding 13
-                           long denial, clocks from crossing to the
-                           retrain request.
-dead_lane_soak             One dead lane under traffic for 500,000 clocks  Finding 8
-                           with no retrain, then a failure on a healthy
-                           lane that does get one.
-escalation                 Retrains without recovery up to RETRAIN_LIMIT,  Escalation
-                           the ESCALATION interrupt, count cleared after
-                           a clear window.
+bad_override_alarm         A bad swap that raises an alarm is rolled back  Case S3
+                           in the next gap while the retrain request is
+                           pending.
 =========================  ==============================================  =============

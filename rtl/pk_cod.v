@@ -204,6 +204,9 @@ module pk_cod (
 
   reg  [2:0] edc_idle_q;
   wire       edc_idle = ~|aln_busy[PK_RX_LANES-1:PK_DQ_LANES];
+
+  // Only the EDC lanes' busy bits are read here
+  wire       unused_dq_busy = |aln_busy[PK_DQ_LANES-1:0];
   wire       wq_flush = (edc_idle_q == WQ_STALE) && !wq_empty;
 
   always @(posedge clk or negedge rst_n) begin
