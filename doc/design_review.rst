@@ -61,7 +61,7 @@ not yet written is listed in the known issues of the README.
      - Serious
      - Both sides use the smaller of D and the distance to the range end, and
        below a floor the accumulator holds and the limit flag is set.
-     - ``drift_rail``, not yet written
+     - ``track_range``, not yet written
    * - 7
      - A retrain holds the acknowledge for tens of thousands of clocks with no
        REF, so the array loses data.
@@ -157,8 +157,10 @@ outcome for each.
      - Near the end of the DAC range the clipped probes both land inside the
        eye, so tracking stops long before the limit flag is set.
      - Serious
-     - Open. The rule for a clipped side is decided with the tracker design.
-     - ``drift_rail``, not yet written
+     - A side closer to its range end than D is not probed. Both probe points
+       go to the other side's trained eye edge and vote against the pass
+       tolerance: both failing moves toward the rail, both passing moves away.
+     - ``track_range``, not yet written
    * - S6
      - Errors from before a retrain remain in a long monitor window and
        trigger further retrains of a healthy link.

@@ -571,9 +571,9 @@ Offset  Name            Type  Reset     Fields
 0x04C   VICTIM          RW    0         [17:0] victim lanes
 0x050   TRAIN_CLOCKS    RO    0         Clocks taken by the last training
 0x054   RESTORE_GATE    RW    0         [5:0] gate delay loaded by RESTORE_START
-0x060   TRACK           RW    00202045  [0] ENABLE (1), [3:1] HYSTERESIS (2),
-                                        [11:4] D_MARGIN (4), [15:12] D_FLOOR (2),
-                                        [23:16] RANGE (32)
+0x060   TRACK           RW    00402035  [0] ENABLE (1), [3:1] HYSTERESIS (2),
+                                        [11:4] D_MARGIN (3), [15:12] D_FLOOR (2),
+                                        [23:16] RANGE (64)
 0x064   VERIFY          RW    2         [7:0] ROLLBACK_MARGIN
 0x080   MON_CFG         RW    0000010A  [3:0] BUCKET_LOG2 (10), [8] ALARM_EN (1)
 0x084   LANE_ALARM      RW    00000040  [15:0] lane alarm level (64)

@@ -214,7 +214,7 @@ module pk_reg #(
   localparam [31:0] RST_RETRAIN = 32'h0000_0003;
   localparam [31:0] RST_SWEEP = 32'h0180_800F;
   localparam [31:0] RST_SPAN = 32'h0080_0080;
-  localparam [31:0] RST_TRACK = 32'h0020_2045;
+  localparam [31:0] RST_TRACK = 32'h0040_2035;
   localparam [31:0] RST_VERIFY = 32'h0000_0002;
   localparam [31:0] RST_MON_CFG = 32'h0000_010A;
   localparam [31:0] RST_LANE_ALARM = 32'h0000_0040;
