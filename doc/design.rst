@@ -259,3 +259,39 @@ Buckets end every 2^BUCKET_LOG2 clocks on a free-running count from reset.
 seq_retrain_done in clock d clears every window, the slice adder and every
 alarm, and mon_retrain_req is low from clock d on. mon_all_clear rises after
 16 bucket boundaries with no alarm.
+
+3.4 Drift tracker
+-----------------
+
+Refresh gaps follow a fixed cycle of four kinds: receive with the upper
+threshold, write, receive with the lower threshold, and write again. The
+tracker sets the gap's pattern mode while the reads issued before the REF
+drain, and issues no burst before every lane is idle, so a WRTR never meets a
+returning read and an RDTR never meets a write's CRC word.
+
+Each gap first measures the live centre with two bursts: RDTR in PRBS mode in
+a receive gap, and WRTR then RDTR in LOOP mode in a write gap. A receive gap
+that follows a swap of any write phase measures the LOOP centre only, because
+those bursts cross the TX and RX settings of every DQ lane, and keeps its
+receive baseline. Only lanes whose live setting differs from previous are
+judged by the verify. A rolled-back lane keeps its old baseline, clears its
+accumulators and skips that gap's dither. The verify also runs while
+``upd_trk_hold`` is high, when the dither is skipped.
+
+D is half the trained eye width less D_MARGIN, from the trained edges, and the
+trained value for RANGE is the midpoint of those edges. A side closer to its
+range end than D is not probed. Both probe points then go to the other side's
+trained eye edge and vote against PASS_TOL: both failing moves the setting
+toward the rail, both passing moves it away, and a mixed result is no vote.
+Closer than D_FLOOR to either end, the accumulator holds and the limit flag is
+set. A step is posted at the end of the gap as live plus or minus one, and a
+step outside trained plus or minus RANGE or the code range is not posted and
+sets the clamp flag.
+
+The tracker knows neither CMD_DELAY nor RL nor WL, so it times its commands
+for the smallest supported latencies. An RDTR leads its probe write by
+max(2, SETTLE - 2) clocks, a WRTR by max(2, SETTLE - 3), and every change is
+decided with ``seq_gap_left`` at least max(4, SETTLE - 1). A pair of points
+that does not fit the remaining gap is dropped. With tRFC 160 a receive gap
+uses 147 clocks at RL 8 with both pairs, and 130 clocks at RL 16 with one pair,
+alternating.
