@@ -37,7 +37,7 @@ RTL_SOURCES := $(wildcard rtl/*.v rtl/wrap/*.v)
 FORMAT      := verible-verilog-format --flagfile=.verible-format
 
 .PHONY: lint lint-verilator lint-verilator-min lint-slang lint-slang-min \
-        elab test synth equiv libraries model format format-check ci-tools clean
+        elab test mutants synth equiv libraries model format format-check ci-tools clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -77,6 +77,10 @@ test:
 
 model:
 	$(MAKE) -C dv/model
+
+# Deliberate test bugs of dv/mutants/mutants.tsv, each on a copy of the RTL
+mutants:
+	bash dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
 # Synthesis

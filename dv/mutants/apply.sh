@@ -57,6 +57,45 @@ if cmp -s "$file" "$target"; then
 fi
 
 # ----------------------------------------------------------------------------
+# Unit testbench
+# ----------------------------------------------------------------------------
+# A test named unit/UNIT:TEST runs on that unit's own testbench, in a copy of
+# the tree that holds the mutated RTL.
+case $test in
+  unit/*:*)
+    unit=${test#unit/}
+    unit_test=${unit#*:}
+    unit=${unit%%:*}
+    var=$(echo "$unit" | tr '[:lower:]' '[:upper:]')
+    tree=$work/tree
+    mkdir -p "$tree"
+    tar -cf - --exclude=./build --exclude=./.git . | tar -xf - -C "$tree"
+    cp "$target" "$tree/$file"
+    unit_build=$(pwd)/$work/unit
+    case $unit in
+      cod) status_file=$unit_build/results/house-$unit_test.status
+           unit_args=(COD_CODES=house) ;;
+      *)   status_file=$unit_build/results/$unit_test.status
+           unit_args=() ;;
+    esac
+    unit_args+=("${var}_BUILD=$unit_build" "${var}_TESTS=$unit_test" "${var}_TIMEOUT=$timeout_s")
+    if ! (cd "$tree" && make -f "dv/unit/$unit/$unit.mk" --no-print-directory "$unit-build" \
+          "${unit_args[@]}") > "$work/build.log" 2>&1; then
+      no_verdict "build failed, see $work/build.log"
+    fi
+    (cd "$tree" && make -f "dv/unit/$unit/$unit.mk" --no-print-directory "$status_file" \
+      "${unit_args[@]}") > "$work/run.log" 2>&1 || true
+    status=$(cat "$status_file" 2>/dev/null || echo missing)
+    case $status in
+      fail) echo "$id killed"; exit 0 ;;
+      pass) echo "$id survived"; exit 1 ;;
+      timeout) no_verdict "test $test ran past ${timeout_s} s" ;;
+      *) no_verdict "test $test left no result, see $work/run.log" ;;
+    esac
+    ;;
+esac
+
+# ----------------------------------------------------------------------------
 # Build and run
 # ----------------------------------------------------------------------------
 dv_args=(DV_FILELIST="$work/rtl/pk_slice.f" DV_BUILD="$work/dv" DV_TESTS="$test"

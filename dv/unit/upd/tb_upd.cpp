@@ -1274,6 +1274,19 @@ static void test_store(Bench& b) {
   b.run_until([&] { return b.retrains_done() > done; }, 400, "eye scan end");
 }
 
+// Tracking enabled with every shadow equal to live: nothing to swap, so no
+// request is raised
+static void test_no_change(Bench& b) {
+  b.traffic(0.5);
+  b.answer(Bench::Answer::Prompt, 2);
+  b.check(b.cfg().trk_en, "tracking must be enabled for this test");
+  for (int n = 0; n < 3000; n++) {
+    b.run(1);
+    b.check(!b.req(), "request with no shadow change");
+  }
+  b.check(b.windows() == 0, "window with no shadow change");
+}
+
 // Random mix of every stimulus
 static void test_soak(Bench& b) {
   b.cfg().retrain_limit = 3;
@@ -1378,6 +1391,7 @@ int main(int argc, char** argv) {
       {"escalation", test_escalation},
       {"store", test_store},
       {"soak", test_soak},
+      {"no_change", test_no_change},
       {"broken_ack", test_broken_ack},
       {"reset_mid", test_reset_mid},
   };

@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : run every mutant of the table that names a test
+# ============================================================================
+# Usage: dv/mutants/run.sh
+#
+# Runs apply.sh on each row with a test, a few at a time, and ends with the
+# line "N killed, M survived, K without verdict". Rows listed in waivers.tsv
+# may survive. Exits non-zero on any other survivor or any row without a
+# verdict.
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+jobs=${MUTANT_JOBS:-4}
+
+ids=$(awk -F'\t' 'NR > 2 && $7 != "" { print $1 }' "$table")
+[ -n "$ids" ] || { echo "run.sh: no row names a test"; echo "0 killed, 0 survived, 0 without verdict"; exit 1; }
+
+mkdir -p build/mutants
+printf '%s\n' $ids | xargs -P "$jobs" -I{} sh -c 'dv/mutants/apply.sh {} > build/mutants/{}.verdict 2>&1 || true'
+
+killed=0; survived=0; none=0; bad=0
+for id in $ids; do
+  verdict=$(tail -n 1 "build/mutants/$id.verdict")
+  echo "$verdict"
+  case $verdict in
+    "$id killed") killed=$((killed + 1)) ;;
+    "$id survived")
+      survived=$((survived + 1))
+      if ! { [ -f "$waivers" ] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; }; then
+        bad=1
+      fi
+      ;;
+    *) none=$((none + 1)); bad=1 ;;
+  esac
+done
+echo "$killed killed, $survived survived, $none without verdict"
+exit "$bad"
