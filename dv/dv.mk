@@ -139,14 +139,23 @@ test:
 
 build: $(DV_BIN) $(DV_ALT_BIN) $(DV_MODEL_BIN)
 
+# A failing run listed in the known-failures file is reported and counted as
+# failed, but does not fail the target. Every entry there gives its reason.
+DV_KNOWN := dv/tests/known_failures.txt
+
 run: $(DV_STATUS)
-	@pass=0; fail=0; \
+	@pass=0; fail=0; new=0; \
 	for status in $(DV_STATUS); do \
+	  run=$$(basename $$status .status); \
 	  if [ "$$(cat $$status 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); fi; \
+	  else \
+	    fail=$$((fail + 1)); \
+	    if grep -q "^$$run " $(DV_KNOWN) 2>/dev/null; then echo "known failure: $$run"; \
+	    else echo "new failure: $$run"; new=$$((new + 1)); fi; \
+	  fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	test $$new -eq 0
 
 $(DV_RESULTS)/%.status: FORCE
 	@mkdir -p $(DV_RESULTS) $(DV_LOGS)

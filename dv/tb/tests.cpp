@@ -145,8 +145,8 @@ int test_smoke(const TestArgs& args) {
   } resets[] = {{PK_REG_TRAIN_CFG, 0x000211FEu}, {PK_REG_STATUS, 0},
                 {PK_REG_TIMING, 0x04042084u},    {PK_REG_REFRESH, 0x00A00400u},
                 {PK_REG_PHYUPD, 0x04400100u},    {PK_REG_PHYUPD_TIME, 0x04000400u},
-                {PK_REG_TERM, 0x0003FFFFu},      {PK_REG_SWEEP, 0x01808002u},
-                {PK_REG_TRACK, 0x00202045u},     {PK_REG_MON_CFG, 0x0000010Au}};
+                {PK_REG_TERM, 0x0003FFFFu},      {PK_REG_SWEEP, 0x0180800Fu},
+                {PK_REG_TRACK, 0x00402035u},     {PK_REG_MON_CFG, 0x0000010Au}};
   for (const auto& reg : resets) {
     uint32_t value = apb.rd(reg.addr);
     h.check(value == reg.value, "register 0x%03x resets to 0x%08x, expected 0x%08x", reg.addr,

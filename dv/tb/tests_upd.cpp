@@ -1047,9 +1047,11 @@ void mon_clear(Bench& b, const char* test) {
   uint32_t before = b.ref.exact().illegal_count(lane);
   b.apb().wr(PK_REG_CTRL, PK_CTRL_MON_CLEAR);
   b.ref.clear_counters();
+  // The clear takes effect within 4 clocks of its write (interface 5.5)
+  b.h.run(4);
   uint32_t first = b.apb().lane_rd(lane, PK_LN_ILLEGAL);
-  b.h.check(first == 0, "%s: lane %d ILLEGAL reads %u in the first access after MON_CLEAR (%u "
-            "before it)", test, lane, first, before);
+  b.h.check(first == 0, "%s: lane %d ILLEGAL reads %u in the first access 4 clocks after "
+            "MON_CLEAR (%u before it)", test, lane, first, before);
   b.h.run(8);
 }
 
