@@ -32,12 +32,13 @@ MACRO_LIBS   := $(LIB_DIR)/fakeram7_2048x39.lib
 DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/flow.mk
+include dv/formal/formal.mk
 
 RTL_SOURCES := $(wildcard rtl/*.v rtl/wrap/*.v)
 FORMAT      := verible-verilog-format --flagfile=.verible-format
 
 .PHONY: lint lint-verilator lint-verilator-min lint-slang lint-slang-min \
-        elab test mutants synth equiv libraries model format format-check ci-tools clean
+        elab test mutants formal synth equiv libraries model format format-check ci-tools clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -123,7 +124,7 @@ format-check:
 
 # Programs that lint, elab and test call, checked by the CI script
 ci-tools:
-	@echo verilator slang $(FLOW_CI_TOOLS)
+	@echo verilator slang sby yosys yosys-abc yices-smt2 bitwuzla $(FLOW_CI_TOOLS)
 
 clean:
 	rm -rf $(BUILD)

@@ -248,7 +248,10 @@ the first later clock that carries no other result (normally f + 6).
 The queue holds 128 entries of two CRCs. An entry lives from t + 3 to its WCRC
 frame at f = t + PK_LAT_WR_AFE + 1 + WCRCL - RL + GATE, where WL and CMD_DELAY
 cancel. With WCRCL 8, GATE 63 and RL taken as 0, back-to-back writes keep at
-most 74 entries, rounded up to a power of two.
+most 74 entries, rounded up to a power of two. Entries left after the EDC
+lanes have been idle for 4 clocks came from write data without a WR, and the
+queue is flushed. A push in the clock of a flush is dropped with the rest and
+raises no overflow.
 
 3.3 Error monitor
 -----------------

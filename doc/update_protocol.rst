@@ -271,7 +271,8 @@ Training load          Live, shadow and previous take the owner's probe, on
 Rollback of the lane   Live takes previous. Shadow takes previous, or an
                        override in the same clock.
 Swap                   Live takes shadow and previous takes live. Shadow keeps
-                       its value or takes an override in the same clock.
+                       its value, or takes an override or else a tracker step
+                       in the same clock.
 Override               Shadow takes the register value
 Tracker step           Shadow takes the tracker value
 =====================  =========================================================

@@ -368,3 +368,361 @@ DV_BUILD      build/dv     Objects, logs and status files
 DV_TRACE      0            1 adds waveform dumping, and a run given
                            ``+trace=FILE`` writes every signal to FILE
 ============  ===========  ===================================================
+4 Formal Proofs
+===============
+
+4.1 Method
+----------
+
+Five units are proved with SymbiYosys on small configurations: the gate delay
+line, the write-CRC queue, the command path, the update handshake and the
+settings store. A formal wrapper instantiates each unit, drives every input
+freely, holds the settings in small ranges and checks every property as an
+immediate assertion against a reference written from the specification. The
+wrapper starts in reset, and reset may assert again in any later clock. The
+same properties are written as concurrent assertions in a checker bound to
+each unit, which the simulator runs with the unit and top-level tests.
+
+Every proof is unbounded, by PDR or by k-induction, so no property rests on a
+bounded check. Cover runs show that the wrappers reach the cases that matter,
+so no proof holds only because its assumptions exclude them.
+
+``make formal`` runs every proof and cover run, two at a time, and prints
+``N passed, M failed``. A run passes only when the tool reports PASS, so a
+failed, undecided or timed-out proof fails. The wrappers, the bound checkers,
+the proof scripts and the fault table are in ``dv/formal``.
+
+The configurations are listed in the table below.
+
+==============  ==================================================  ============
+Unit            Configuration                                       Proof
+==============  ==================================================  ============
+pk_aln_gate     GATE 0 to 5, RL 4 to 7, WL 1 to 3 and WCRCL 1 to    PDR
+                3, each free to change in any clock, which gives
+                frame depths of 1 to 7 clocks
+pk_cod_wq       4 entries of two 3-bit banks                        PDR
+pk_seq_cmd      CMD_DELAY 1 to 8 and tREFI 1 to 6, held from        k-induction,
+                reset, with full command and address widths         depth 12
+pk_upd_ctl      RESP_TIMEOUT 6, WIN_DEADLINE 4, ACK_LATENCY 2,      PDR
+                BACKOFF 3, MIN_INTERVAL 2 and RETRAIN_LIMIT 2.
+                SETTLE 0 to 8, CMD_DELAY 1 to 8, RL 4 to 16 and WL
+                1 to 8 are held from reset, so H is 2 to 8
+pk_upd_store    Full size, 18 receive and 16 transmit lanes         k-induction,
+                                                                    depth 1
+==============  ==================================================  ============
+
+4.2 Properties
+--------------
+
+4.2.1 Gate delay line
+~~~~~~~~~~~~~~~~~~~~~
+
+The reference keeps one line of frames per kind. A RD or RDTR on the DRAM
+port in clock *c* is due in clock *c* + GATE, and a WR in clock
+*c* + WL + WCRCL - RL + GATE, with the settings of clock *c* - 1, at least one
+clock later, and never before the clock after the youngest frame of its kind.
+The properties are listed in the table below.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_frame_clock       Every RD, RDTR and WR gives exactly one frame, in its due
+                    clock, and no frame appears in any other clock, with
+                    settings that change while frames are in flight
+a_frame_order       Each frame carries the tag of its command, in issue order
+a_collision         A write CRC due in the clock of a read frame is framed
+                    once, as the read with ``aln_tag_err``
+a_rd_pending        ``rd_pending`` is high exactly while a read frame is in
+                    flight
+a_wcrc_pending      ``wcrc_pending`` is high exactly while a write CRC frame is
+                    in flight
+==================  ==========================================================
+
+The wrapper assumes no command on the DRAM port in the first clock after
+reset, because the port register is cleared by reset. The bound checker
+asserts the same rule.
+
+4.2.2 Write-CRC queue
+~~~~~~~~~~~~~~~~~~~~~
+
+The reference is a queue of the same depth. A pop takes the oldest entry only
+when the queue held one at the start of the clock, and a push fills the first
+free entry after the pop. A flush empties the queue, and a push in the same
+clock is discarded with it. The properties are listed in the table below.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_fifo_order        The head is the oldest entry whenever the queue holds one
+a_empty             The queue is empty exactly when the reference is, so no
+                    entry is lost or duplicated
+a_overflow          A push into a full queue without a pop is dropped and
+                    flagged, and no other push is flagged
+a_underflow         A pop of an empty queue is ignored and flagged
+==================  ==========================================================
+
+4.2.3 Command path
+~~~~~~~~~~~~~~~~~~
+
+The properties of the command path are listed in the table below.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_delay_valid       A command taken at the head is on the DRAM port exactly
+                    CMD_DELAY clocks later, and the port carries nothing else
+a_delay_op          Its opcode is unchanged
+a_delay_addr        Its address or MRW payload is unchanged
+a_ctrl_taken        Every controller command other than NOP and 7 is taken
+a_ctrl_wins         The controller's command takes the head, and no ready is
+                    raised in its clock
+a_one_owner         At most one of the controller and the three slice
+                    sources issues in a clock
+a_slice_owns        A slice command is issued only while the slice owns the
+                    bus
+a_pat_taken,        Ready is raised only in the clock in which the command is
+a_mrw_taken,        taken, and the command issued is the one offered
+a_eng_taken
+a_ref_first,        A slice REF is issued when due, enabled and owned, and
+a_ref_taken         only then
+a_pat_order,        Ready follows the order slice REF, pattern MRW, sequencer
+a_mrw_order,        MRW, owner, and a free head is never left unused
+a_eng_order
+a_ref_due           A REF is due tREFI clocks after the last REF from any
+                    source, so with ``a_ref_taken`` an owned, enabled slice
+                    issues REF within tREFI clocks
+==================  ==========================================================
+
+4.2.4 Update handshake
+~~~~~~~~~~~~~~~~~~~~~~
+
+The handshake is proved against any controller. Progress is proved in a
+second run against a controller that answers within ACK_LATENCY clocks, holds
+the acknowledge to the end of the window and drops it within ACK_LATENCY
+clocks after, on idle lanes and with no retrain or eye scan asked. The
+properties are listed in the table below. The controller does not hold live,
+so live unchanged means no swap, and the store's proof ties every change of
+live to a swap, a rollback or a load.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_type_stable       The type is stable while the request is high
+a_quiet             A request rises only after ACK_LATENCY clocks with the
+                    request and the acknowledge low (H1)
+a_backoff           After a timeout or a deadline the next request waits
+                    ACK_LATENCY + BACKOFF clocks, except a retrain after a
+                    tracking or eye-scan request (H4)
+a_swap_window       A swap happens only in a granted tracking window with the
+                    acknowledge high
+a_swap_idle         No swap with a lane busy or a burst command in its clock
+a_swap_once         At most one swap in a request
+a_response_bound    A request without a grant is withdrawn within
+                    RESP_TIMEOUT clocks
+a_timeout_event     ``upd_evt`` bit 0 marks exactly the falls of requests that
+                    timed out
+a_window_bound      A granted tracking window swaps within WIN_DEADLINE clocks
+                    of the grant or ends
+a_hold              The request stays high H clocks after the swap
+a_hold_end          and falls in the clock after them
+a_deadline_event    ``upd_evt`` bit 1 marks exactly the granted tracking
+                    windows that ended without a swap
+a_swap_event        ``upd_evt`` bit 4 marks the clock after each swap
+a_run_end           A granted retrain or eye scan ends only after
+                    ``seq_retrain_done``
+a_bus_own           ``upd_bus_own`` is high through a granted window and
+                    whenever the acknowledge is high (H5)
+a_progress          With the prompt controller a tracking request swaps
+                    within ACK_LATENCY + 1 clocks of its rise, so the window
+                    lasts at most ACK_LATENCY + H + 2 clocks
+a_no_timeout        With the prompt controller no request times out and no
+                    window reaches its deadline
+==================  ==========================================================
+
+Every request therefore ends: in a swap and its hold, in a timeout or
+withdrawal without a swap, in a flagged deadline, or for a retrain or eye
+scan when the job is done. A cover run reaches a swap exactly ACK_LATENCY + 1
+clocks after the rise, so the progress bound is tight.
+
+4.2.5 Settings store
+~~~~~~~~~~~~~~~~~~~~
+
+The store is proved at full size against the write order of the Pathankot-PHY
+Update Protocol, section 6. Each lane setting takes the first row that applies
+in its clock. The properties are listed in the table below and hold for every
+read phase, both thresholds and every write phase.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_restore           A restore load writes the RESTORE value into live, shadow
+                    and previous
+a_load              A training load writes the owner's enabled probe into all
+                    three
+a_rollback          A rollback copies previous into live, and shadow takes
+                    previous or an override of the same clock
+a_swap              A swap copies shadow into live and live into previous,
+                    and shadow takes an override of the same clock, else a
+                    tracker step, else keeps its value
+a_override          An override writes shadow and wins over a tracker step
+a_step              A tracker step writes shadow
+a_keep              Without a write no copy changes
+a_afe               The AFE register takes the owner's probe where enabled and
+                    live elsewhere, one clock later
+a_prev_kept,        After a swap, previous holds the replaced live code until
+a_rollback_exact    a restore or training load, so a rollback restores
+                    exactly that code
+a_gate              The gate register takes the timing probe where enabled,
+                    else the gate written by restore and training loads
+a_track_diff        ``track_diff`` is high one clock after any lane that is
+                    not dead has shadow apart from live
+a_train_load        ``train_load`` marks every restore and training load
+==================  ==========================================================
+
+The internal gate register has no port, so an assertion ties it to the
+reference to keep the induction at depth 1.
+
+4.3 Results
+-----------
+
+The runs of ``make formal`` on two cores are listed in the table below. Each
+run proves every assertion of its wrapper together.
+
+==========================  ============  ========  ========
+Run                         Kind          Result    Time (s)
+==========================  ============  ========  ========
+pk_aln_gate.prove           PDR           Pass      37
+pk_aln_gate.cover           Cover         Pass      3
+pk_cod_wq.prove             PDR           Pass      5
+pk_cod_wq.cover             Cover         Pass      1
+pk_seq_cmd.prove            k-induction   Pass      9
+pk_seq_cmd.cover            Cover         Pass      2
+pk_upd_ctl.prove            PDR           Pass      9
+pk_upd_ctl.progress         PDR           Pass      6
+pk_upd_ctl.cover            Cover         Pass      3
+pk_upd_ctl.progress_cover   Cover         Pass      2
+pk_upd_store.prove          k-induction   Pass      34
+pk_upd_store.cover          Cover         Pass      15
+==========================  ============  ========  ========
+
+All 12 runs pass in 72 seconds. The times were taken with other jobs on the
+machine and vary with its load, the gate line proof from 10 to 40 seconds. The
+store run spends about 25 seconds reading the full-size unit.
+
+4.4 Fault Check
+---------------
+
+``make formal-faults`` applies each fault of ``dv/formal/faults.txt`` to a
+copy of the RTL under ``build/formal/faults`` and reruns the proof named for
+it. A fault is caught only when that proof fails on one of the assertions
+named for it, and the counterexample is kept with the run. The store faults
+run a 4-clock bounded check of the same wrapper, because a depth-1 induction
+reports a failure without a trace from reset. Every assertion of section 4.2
+fails under at least one fault. The faults and the counterexamples found are
+listed in the table below, with the clock of the failure counted from the
+reset clock as 0.
+
+===================  ============================================  =====  ========================
+Fault                Edit                                          Clock  Failed assertions
+===================  ============================================  =====  ========================
+gate_late            Read depth one clock long                     4      a_frame_clock, a_frame_order, a_rd_pending
+gate_wcrc_late       Write CRC depth one clock long                3      a_frame_clock, a_frame_order
+gate_overtake        New read ignores the youngest read            7      a_rd_pending
+gate_meet            New read may share the youngest read's slot   3      a_rd_pending
+gate_tag_swap        DATA and TRAIN tags swapped                   3      a_frame_order
+gate_no_collision    Collision flag never set                      11     a_collision
+gate_pending         Write CRC pending drops one clock early       3      a_wcrc_pending
+wq_full_pop          Push into a full queue refused despite a pop  5      a_overflow
+wq_head              Head read at the write pointer                2      a_fifo_order
+wq_pop_empty         Pop of an empty queue moves the pointers      2      a_empty
+wq_underflow         Underflow not flagged with a push             1      a_underflow
+wq_flush_ignored     Flush ignored                                 2      a_empty
+seq_delay            Delay tap one clock short                     2      a_delay_valid
+seq_addr             Sequencer MRW sends the owner's address       2      a_delay_addr
+seq_ctrl_loses       Owner ignores the controller's command        1      a_ctrl_wins, a_eng_order, a_one_owner
+seq_priority         Sequencer MRW ignores a pattern MRW           1      a_mrw_order, a_mrw_taken, a_one_owner
+seq_ready_early      Sequencer MRW ready while not taken           1      a_mrw_order, a_one_owner
+seq_wrong_op         Sequencer MRW issued as WR                    1      a_mrw_taken
+seq_ref_late         REF due one clock late                        2      a_ref_due
+seq_ctrl_op7         Controller opcode 7 taken                     1      a_ctrl_taken
+seq_op_slice         Port opcode taken one bit off                 2      a_delay_op
+seq_no_owner         Pattern MRW taken without ownership           1      a_pat_order, a_slice_owns
+seq_pat_op           Pattern command issued as MRW                 1      a_pat_taken
+seq_eng_op           Owner command issued as RD                    1      a_eng_taken
+seq_ref_op           Slice REF issued as NOP                       2      a_ref_first
+seq_ref_skipped      Slice REF skipped for a pattern MRW           2      a_pat_order, a_ref_taken
+seq_pat_with_ref     Pattern MRW taken in a REF clock              2      a_pat_order, a_ref_taken
+ctl_swap_on_issue    Swap ignores a burst command in its clock     5      a_swap_idle
+ctl_no_quiet         No quiet interval before a request            3      a_quiet
+ctl_backoff_short    Backoff of one clock                          10     a_backoff
+ctl_timeout_late     Response timeout one clock late               9      a_response_bound
+ctl_deadline_late    Window deadline one clock late                9      a_window_bound
+ctl_hold_long        Hold one clock long                           9      a_hold
+ctl_swap_twice       Window stays open after the swap              8      a_deadline_event, a_hold_end
+ctl_silent_end       Early acknowledge fall not flagged            7      a_deadline_event
+ctl_run_early        Retrain ends without done                     6      a_run_end
+ctl_bus_lost         Bus ownership ignores the acknowledge         1      a_bus_own
+ctl_no_window        Grant never opens the window                  8      a_progress
+ctl_type_moves       Type changes to retrain while high            4      a_type_stable
+ctl_swap_no_ack      Swap without the acknowledge                  5      a_swap_window
+ctl_timeout_silent   Timeout not flagged                           9      a_timeout_event
+ctl_hold_short       Hold one clock short at H = 2                 7      a_hold_end
+ctl_swap_silent      Swap not flagged                              6      a_swap_event
+ctl_early_timeout    Response timeout of 2 clocks                  6      a_no_timeout, a_timeout_event
+store_restore        Restore keeps previous                        2      a_restore
+store_load           Training load keeps previous                  2      a_load
+store_rollback       Rollback restores shadow                      3      a_rollback, a_rollback_exact
+store_rollback_ov    Rollback drops an override                    2      a_rollback
+store_rollback_step  Tracker step wins over a rollback             2      a_rollback
+store_swap_prev      Swap copies shadow into previous              3      a_prev_kept, a_swap
+store_swap_first     Swap wins over rollback and load              2      a_load
+store_step_wins      Tracker step wins over an override            2      a_rollback
+store_afe_live       AFE register ignores the probe                2      a_afe
+store_gate_probe     Gate output ignores the probe                 2      a_gate
+store_dead_lane      Dead lanes ask for an update                  3      a_track_diff
+store_ov_field       Override takes the wrong field                2      a_override
+store_step_source    Tracker step takes the wrong lane field       2      a_step
+store_live_drift     Live follows shadow without a swap            3      a_keep
+store_load_flag      Load flag misses a restore                    1      a_train_load
+store_gate_load      Gate load takes the restore value             2      a_gate_register
+===================  ============================================  =====  ========================
+
+4.5 Simulation
+--------------
+
+The bound checkers ran with the unit testbenches of the alignment unit (9
+tests), the codec (16 tests) and the update controller (14 tests) under
+Verilator and under the simulator, and every test passed. With a fault in a
+copy of the RTL, the simulator stopped on the checker's assertion
+(``a_collision`` for a dropped collision flag, ``a_rollback`` and
+``a_rollback_exact`` for a rollback that restored shadow).
+
+The proof found one case that the unit tests miss. A swap output that ignores
+a burst command issued in its own clock (fault ``ctl_swap_on_issue``) passes
+``swap_with_command`` and every other unit test, because that test keeps
+lanes busy from earlier traffic.
+
+With all five checkers bound, the top-level tests ran under Verilator (27
+runs) and under the simulator (46 runs), and no checker assertion fired. The
+runs that failed (``train_accuracy`` seeds 6 and 8 under Verilator, and
+``smoke``, ``reset_mid_traffic``, ``rollback_once`` and ``monitor_exact``
+under the simulator) failed on their own checks. The command path checker has
+no unit testbench, so it runs only with the top-level tests.
+
+4.6 Limits
+----------
+
+The proofs leave out the following:
+
+- Gate depths above 7 clocks, which the bound checker covers in simulation at
+  every setting
+- A change of CMD_DELAY while commands are in flight
+- The WRTR data request, the controller write-data check and
+  ``own_ref_clear`` of the command path
+- MIN_INTERVAL, the verify rule, retrain escalation and the retrain request
+  bound of the update controller, which its unit tests cover
+- Progress of a retrain or eye-scan window, whose end is the sequencer's
+
+The Pathankot-PHY Update Protocol, section 6, does not state the shadow after a
+swap and a tracker step of one clock. The proof takes the tracker step, as the
+row order implies.

@@ -1,0 +1,114 @@
+# ============================================================================
+# formal.mk : formal proofs and their fault checks
+# ============================================================================
+# Included by the top Makefile. Run from the repository root: make formal
+
+FORMAL_BUILD   ?= build/formal
+FORMAL_TIMEOUT ?= 300
+FORMAL_JOBS    ?= 2
+FORMAL_SBY     ?= sby
+
+FORMAL_MAKE := $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory
+
+# ----------------------------------------------------------------------------
+# Runs, unit.task, each a task of dv/formal/<unit>.sby
+# ----------------------------------------------------------------------------
+FORMAL_RUNS := \
+  pk_aln_gate.prove pk_aln_gate.cover \
+  pk_cod_wq.prove pk_cod_wq.cover \
+  pk_seq_cmd.prove pk_seq_cmd.cover \
+  pk_upd_ctl.prove pk_upd_ctl.progress pk_upd_ctl.cover pk_upd_ctl.progress_cover \
+  pk_upd_store.prove pk_upd_store.cover
+
+FORMAL_RESULTS := $(FORMAL_BUILD)/results
+FORMAL_LOGS    := $(FORMAL_BUILD)/logs
+FORMAL_STATUS  := $(addprefix $(FORMAL_RESULTS)/,$(addsuffix .status,$(FORMAL_RUNS)))
+
+# Faults for the fault check, one per line of the table
+FORMAL_FAULT_TABLE  := dv/formal/faults.txt
+FORMAL_FAULTS       := $(shell awk '!/^\#/ && NF { print $$1 }' $(FORMAL_FAULT_TABLE))
+FORMAL_FAULT_DIR    := $(FORMAL_BUILD)/faults
+FORMAL_FAULT_STATUS := $(addprefix $(FORMAL_FAULT_DIR)/,$(addsuffix .status,$(FORMAL_FAULTS)))
+
+.PHONY: formal formal-run formal-faults formal-faults-run FORMAL_FORCE
+
+# ----------------------------------------------------------------------------
+# Proofs
+# ----------------------------------------------------------------------------
+# A run passes only when the tool exits 0 and reports PASS. A failed,
+# undecided or timed-out proof fails, and so does a run that cannot start.
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(FORMAL_RESULTS)
+	@$(FORMAL_MAKE) -j $(FORMAL_JOBS) formal-run
+
+formal-run: $(FORMAL_STATUS)
+	@pass=0; fail=0; \
+	for status in $(FORMAL_STATUS); do \
+	  if [ "$$(cut -d' ' -f1 $$status 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+$(FORMAL_RESULTS)/%.status: FORMAL_FORCE
+	@mkdir -p $(FORMAL_RESULTS) $(FORMAL_LOGS)
+	@rm -f $@
+	@unit=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); \
+	log=$(FORMAL_LOGS)/$*.log; start=$$(date +%s); rc=0; \
+	timeout --kill-after=10 $(FORMAL_TIMEOUT) \
+	  $(FORMAL_SBY) -f dv/formal/$$unit.sby -d $(FORMAL_BUILD)/$* $$task > $$log 2>&1 || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $$log; then status=pass; \
+	elif [ $$rc -eq 124 ]; then status=timeout; \
+	else status=fail; fi; \
+	echo "$$status $$seconds" > $@; \
+	printf '%-8s %-26s %4s s\n' $$status $* $$seconds
+
+# ----------------------------------------------------------------------------
+# Fault check
+# ----------------------------------------------------------------------------
+# Each fault edits one line of a copy of the RTL under the fault folder and
+# reruns one proof there. It is caught only when that proof fails on one of
+# the assertions named for it. An edit that changes nothing counts as missed.
+formal-faults:
+	@mkdir -p $(FORMAL_FAULT_DIR)
+	@rm -f $(FORMAL_FAULT_DIR)/*.status
+	@$(FORMAL_MAKE) -j $(FORMAL_JOBS) formal-faults-run
+
+formal-faults-run: $(FORMAL_FAULT_STATUS)
+	@caught=0; missed=0; \
+	for status in $(FORMAL_FAULT_STATUS); do \
+	  if [ "$$(cut -d' ' -f1 $$status 2>/dev/null)" = caught ]; then caught=$$((caught + 1)); \
+	  else missed=$$((missed + 1)); fi; \
+	done; \
+	echo "$$caught caught, $$missed missed"; \
+	test $$missed -eq 0
+
+$(FORMAL_FAULT_DIR)/%.status: FORMAL_FORCE
+	@rm -rf $(FORMAL_FAULT_DIR)/$* $@
+	@mkdir -p $(FORMAL_FAULT_DIR)/$*/dv
+	@cp -r rtl $(FORMAL_FAULT_DIR)/$*/rtl
+	@cp -r dv/formal $(FORMAL_FAULT_DIR)/$*/dv/formal
+	@awk -v name=$* '$$1 == name' $(FORMAL_FAULT_TABLE) | \
+	{ read -r name run file expect edit; \
+	  unit=$${run%.*}; task=$${run#*.}; dir=$(FORMAL_FAULT_DIR)/$*; \
+	  sed -i -e "$$edit" $$dir/$$file; \
+	  if cmp -s $$file $$dir/$$file; then \
+	    echo "missed" > $@; printf '%-8s %-22s edit did not apply\n' missed $*; exit 0; \
+	  fi; \
+	  rc=0; ( cd $$dir && timeout --kill-after=10 $(FORMAL_TIMEOUT) \
+	    $(FORMAL_SBY) -f dv/formal/$$unit.sby -d run $$task > run.log 2>&1 ) || rc=$$?; \
+	  summary=$$dir/run.log; \
+	  if [ -f $$dir/run/FAIL ]; then summary=$$dir/run/FAIL; fi; \
+	  failed=$$(grep -o 'failed assertion [^ ]*' $$summary | sed 's/.*[.]//' | sort -u); \
+	  step=$$(grep -o 'failed assertion .* step [0-9]*' $$summary | head -n 1 | \
+	    sed 's/.* step //'); \
+	  if [ $$rc -eq 2 ] && echo "$$failed" | grep -qxE "$$(echo $$expect | tr ',' '|')"; then \
+	    status=caught; \
+	  else status=missed; fi; \
+	  echo "$$status $$step $$(echo $$failed | tr ' ' ',')" > $@; \
+	  printf '%-8s %-22s %-20s step %s\n' $$status $* \
+	    "$$(echo $$failed | tr ' ' ',')" "$${step:--}"; }
+
+FORMAL_FORCE:
