@@ -81,7 +81,7 @@ equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
       "controls: plain" \
       "golden_x: free" \
       "coarse_cells: true" \
-      "clock: ['pk_clk']" \
+      "clock: ['$(EQUIV_CLOCK)']" \
       "hints: ['in/stages']" \
       "budget_wall_s: $(EQUIV_WALL_S)" \
       "threads: $(JOBS)" \
@@ -91,6 +91,7 @@ equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
     grep -o 'Verdict: .*' equiv.log | cut -c1-400; exit $$status; }
 
 EQUIV_WALL_S ?= 1800
+EQUIV_CLOCK  ?= pk_clk
 
 # ----------------------------------------------------------------------------
 # Place and route
@@ -105,3 +106,13 @@ pnr_run = mkdir -p $(1) && \
     SYNTH_NETLIST_FILES=$(abspath $(2)) \
     WORK_HOME=$(abspath $(1)) \
     NUM_CORES=$(JOBS)
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# $(call gate_sim_run,DIR,FILES,TOP)
+# Four-state run of a netlist with the cell models and no timing, so every
+# register starts unknown. Only exit 0 passes, and $error exits 1.
+gate_sim_run = mkdir -p $(1) && \
+  { $(POPPY) sim -nospecify --top $(3) $(2) > $(1)/sim.log 2>&1; status=$$?; \
+    tail -n 25 $(1)/sim.log; exit $$status; }
