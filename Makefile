@@ -33,6 +33,7 @@ DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/flow.mk
 include dv/formal/formal.mk
+include syn/pnr.mk
 
 RTL_SOURCES := $(wildcard rtl/*.v rtl/wrap/*.v)
 FORMAT      := verible-verilog-format --flagfile=.verible-format

@@ -6,8 +6,11 @@
 
 PK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export DESIGN_NAME     = pk_slice
-export DESIGN_NICKNAME = pk_slice
+# The slice, or one unit of it when the slice is laid out unit by unit
+PK_LAYOUT_TOP ?= pk_slice
+
+export DESIGN_NAME     = $(PK_LAYOUT_TOP)
+export DESIGN_NICKNAME = $(PK_LAYOUT_TOP)
 export PLATFORM        = asap7
 
 # ----------------------------------------------------------------------------
@@ -42,6 +45,31 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION       = 40
+export CORE_UTILIZATION       = $(or $(PK_UTILIZATION_$(PK_LAYOUT_TOP)),40)
+export CORE_ASPECT_RATIO      = $(or $(PK_ASPECT_$(PK_LAYOUT_TOP)),1)
 export PLACE_DENSITY          = 0.60
 export ABC_CLOCK_PERIOD_IN_PS = 1875
+
+# ----------------------------------------------------------------------------
+# Pins
+# ----------------------------------------------------------------------------
+# A unit laid out alone brings thousands of pins to its edge, so pins take
+# every track, and the units with the most pins for their area get a lower
+# utilization to make that edge long enough.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+PK_UTILIZATION_pk_reg = 16
+PK_UTILIZATION_pk_upd = 23
+
+# The eye scanner's RAM is 20 um wide and 167 um tall, so its core is tall.
+PK_ASPECT_pk_eye = 4
+
+# ----------------------------------------------------------------------------
+# Hold repair
+# ----------------------------------------------------------------------------
+export POST_CTS_TCL = $(PK_ROOT)/syn/pnr_hold.tcl
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(PK_ROOT)/syn/pnr_corners.tcl
