@@ -92,7 +92,7 @@ module pk_pat_gen #(
   // --------------------------------------------------------------------------
   // Unrolled step
   // --------------------------------------------------------------------------
-  reg  [BURST_W-1:0] word;
+  wire [BURST_W-1:0] word;
   wire [STATE_W-1:0] state_in;
   wire [BURST_W-1:0] word_next;
 
@@ -131,14 +131,21 @@ module pk_pat_gen #(
   endgenerate
 
   // The seed is a constant, so a load takes its first burst from a table
-  // and the seed write path holds no adder.
+  // and the seed write path holds no adder. The load comes late from the
+  // command path, so it sets one flag that makes the word read as the seed
+  // burst, and the word register itself never waits for it.
+  reg [BURST_W-1:0] word_q;
+  reg               seeded_q;
+
+  assign word = seeded_q ? SEED_BURST : word_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word <= SEED_BURST;
-    end else if (load) begin
-      word <= SEED_BURST;
-    end else if (advance) begin
-      word <= word_next;
+      word_q   <= SEED_BURST;
+      seeded_q <= 1'b0;
+    end else begin
+      word_q   <= advance ? word_next : word;
+      seeded_q <= load;
     end
   end
 

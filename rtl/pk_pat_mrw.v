@@ -130,8 +130,8 @@ module pk_pat_mrw (
     end
   endgenerate
 
-  // Lowest pending register, by a prefix OR
-  function automatic [REGS-1:0] lowest_one;
+  // Bits above the lowest set bit, by a prefix OR
+  function automatic [REGS-1:0] above_one;
     input [REGS-1:0] value;
     reg     [REGS-1:0] below;
     integer            step;
@@ -140,11 +140,23 @@ module pk_pat_mrw (
       for (step = 1; step < REGS; step = step * 2) begin
         below = below | (below << step);
       end
-      lowest_one = value & ~below;
+      above_one = below;
     end
   endfunction
 
-  assign first = lowest_one(dirty);
+  // Lowest pending register
+  function automatic [REGS-1:0] lowest_one;
+    input [REGS-1:0] value;
+    begin
+      lowest_one = value & ~above_one(value);
+    end
+  endfunction
+
+  // The registers still to write are those of the set above the one last
+  // written, so the set itself is not rewritten as each write goes out.
+  wire [REGS-1:0] pending = (sel == {REGS{1'b0}}) ? dirty : dirty & above_one(sel);
+
+  assign first = lowest_one(pending);
 
   // --------------------------------------------------------------------------
   // MRW payload of the selected register
@@ -189,20 +201,21 @@ module pk_pat_mrw (
   // --------------------------------------------------------------------------
   // A request whose engine lost the bus or dropped its valid still finishes
   // its writes, so the held copy stays true, but it gets no done.
+  wire any_dirty = |pending;
+
+  // The ready comes late through the sequencer's arbitration, so every
+  // register below takes it only as the select of its last multiplexer.
+  wire issue_go = (state == ST_ISSUE) && (!pat_cmd_valid || pat_cmd_ready);
+  wire issue_end = issue_go && !any_dirty;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= ST_IDLE;
-      cur_owner     <= PK_OWN_NONE;
-      cur_mode      <= PK_PM_PRBS;
-      cur_agg_en    <= 1'b0;
-      cur_victim    <= {RXL{1'b0}};
-      dirty         <= {REGS{1'b0}};
-      sel           <= {REGS{1'b0}};
-      pat_cmd_valid <= 1'b0;
-      pat_cmd_addr  <= {PK_ADDR_W{1'b0}};
-      pat_mode_done <= 1'b0;
+      state      <= ST_IDLE;
+      cur_owner  <= PK_OWN_NONE;
+      cur_mode   <= PK_PM_PRBS;
+      cur_agg_en <= 1'b0;
+      cur_victim <= {RXL{1'b0}};
     end else begin
-      pat_mode_done <= 1'b0;
       case (state)
         ST_IDLE: begin
           if (req_valid) begin
@@ -215,28 +228,38 @@ module pk_pat_mrw (
         end
         ST_CALC: begin
           state <= ST_ISSUE;
-          dirty <= stale;
         end
         ST_ISSUE: begin
-          if (!pat_cmd_valid || take) begin
-            if (|dirty) begin
-              pat_cmd_valid <= 1'b1;
-              pat_cmd_addr  <= payload;
-              sel           <= first;
-              dirty         <= dirty & ~first;
-            end else begin
-              pat_cmd_valid <= 1'b0;
-              sel           <= {REGS{1'b0}};
-              state         <= ST_DONE;
-              pat_mode_done <= req_valid && (seq_owner == cur_owner);
-            end
-          end
+          if (issue_end) state <= ST_DONE;
         end
         default: begin
           // The engine drops its valid in the clock after done
           state <= ST_IDLE;
         end
       endcase
+    end
+  end
+
+  // Each register of the set is written once, lowest first
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty         <= {REGS{1'b0}};
+      sel           <= {REGS{1'b0}};
+      pat_cmd_valid <= 1'b0;
+      pat_cmd_addr  <= {PK_ADDR_W{1'b0}};
+      pat_mode_done <= 1'b0;
+    end else begin
+      if (state == ST_CALC) begin
+        dirty <= stale;
+      end
+      if (issue_go) begin
+        sel           <= first;
+        pat_cmd_valid <= any_dirty;
+      end
+      if (issue_go && any_dirty) begin
+        pat_cmd_addr <= payload;
+      end
+      pat_mode_done <= issue_end && req_valid && (seq_owner == cur_owner);
     end
   end
 

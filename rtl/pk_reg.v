@@ -296,10 +296,29 @@ module pk_reg #(
   wire       in_lanes   = (paddr[15:11] == 5'd0) &&
                           (lane_block >= LANE_BLOCK_FIRST) &&
                           (lane_block <= LANE_BLOCK_LAST);
-  wire [4:0] lane_idx = lane_block - LANE_BLOCK_FIRST;
   wire [5:0] lane_off = paddr[5:0];
   wire in_eye = (paddr[15:13] == 3'b100) && (paddr[1:0] == 2'b00);
-  wire is_tx_lane = (lane_idx < DQL_LANES[4:0]);
+
+  // Writes decode the address captured in the setup phase, which APB holds
+  // through the access phase, so paddr reaches no write enable directly.
+  reg [15:0] wr_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_addr_q <= 16'd0;
+    end else if (setup_ph) begin
+      wr_addr_q <= paddr;
+    end
+  end
+
+  wire [4:0] wr_block = wr_addr_q[10:6];
+  wire       wr_in_lanes = (wr_addr_q[15:11] == 5'd0) &&
+                           (wr_block >= LANE_BLOCK_FIRST) &&
+                           (wr_block <= LANE_BLOCK_LAST);
+  wire [4:0] wr_lane_idx = wr_block - LANE_BLOCK_FIRST;
+  wire [5:0] wr_lane_off = wr_addr_q[5:0];
+  wire wr_in_eye = (wr_addr_q[15:13] == 3'b100) && (wr_addr_q[1:0] == 2'b00);
+  wire wr_is_tx_lane = (wr_lane_idx < DQL_LANES[4:0]);
 
   // ==========================================================================
   // Configuration registers
@@ -324,7 +343,7 @@ module pk_reg #(
   reg [31:0] eye_cfg_q;
   reg [31:0] irq_enable_q;
 
-  wire glb_wr = wr_en & ~in_lanes & ~in_eye;
+  wire glb_wr = wr_en & ~wr_in_lanes & ~wr_in_eye;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,7 +367,7 @@ module pk_reg #(
       eye_cfg_q      <= 32'd0;
       irq_enable_q   <= 32'd0;
     end else if (glb_wr) begin
-      case (paddr)
+      case (wr_addr_q)
         A_TRAIN_CFG:    train_cfg_q <= pwdata & M_TRAIN_CFG;
         A_TIMING:       timing_q <= pwdata & M_TIMING;
         A_REFRESH:      refresh_q <= pwdata & M_REFRESH;
@@ -417,7 +436,7 @@ module pk_reg #(
   // ==========================================================================
   // Requests
   // ==========================================================================
-  wire ctrl_wr = glb_wr & (paddr == A_CTRL);
+  wire ctrl_wr = glb_wr & (wr_addr_q == A_CTRL);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,7 +457,7 @@ module pk_reg #(
   // ==========================================================================
   // Overrides and restore values
   // ==========================================================================
-  wire ln_wr = wr_en & in_lanes;
+  wire ln_wr = wr_en & wr_in_lanes;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -447,10 +466,10 @@ module pk_reg #(
       reg_ov_we_tx <= 1'b0;
       reg_ov_data  <= 32'd0;
     end else begin
-      reg_ov_we_rx <= ln_wr & (lane_off == L_SHADOW_RX);
-      reg_ov_we_tx <= ln_wr & (lane_off == L_SHADOW_TX) & is_tx_lane;
+      reg_ov_we_rx <= ln_wr & (wr_lane_off == L_SHADOW_RX);
+      reg_ov_we_tx <= ln_wr & (wr_lane_off == L_SHADOW_TX) & wr_is_tx_lane;
       if (ln_wr) begin
-        reg_ov_lane <= lane_idx;
+        reg_ov_lane <= wr_lane_idx;
         reg_ov_data <= pwdata;
       end
     end
@@ -465,7 +484,7 @@ module pk_reg #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           restore_rx_q[gl] <= {1'b0, PK_THL_RESET, 1'b0, PK_THU_RESET, 3'd0, PK_RXPH_RESET};
-        end else if (ln_wr && lane_off == L_RESTORE_RX && lane_idx == gl) begin
+        end else if (ln_wr && wr_lane_off == L_RESTORE_RX && wr_lane_idx == gl) begin
           restore_rx_q[gl] <= pwdata & M_RESTORE_RX;
         end
       end
@@ -479,7 +498,7 @@ module pk_reg #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           restore_tx_q[gl] <= {22'd0, PK_TXPH_RESET};
-        end else if (ln_wr && lane_off == L_RESTORE_TX && lane_idx == gl) begin
+        end else if (ln_wr && wr_lane_off == L_RESTORE_TX && wr_lane_idx == gl) begin
           restore_tx_q[gl] <= pwdata & M_RESTORE_TX;
         end
       end
@@ -519,8 +538,8 @@ module pk_reg #(
   reg [PROTO_W-1:0] proto_q;
   reg irq_q;
 
-  wire [IRQ_W-1:0] irq_clr = (glb_wr && paddr == A_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
-  wire [PROTO_W-1:0] proto_clr = (glb_wr && paddr == A_PROTO) ? pwdata[PROTO_W-1:0] & M_PROTO[PROTO_W-1:0] : {PROTO_W{1'b0}};
+  wire [IRQ_W-1:0] irq_clr = (glb_wr && wr_addr_q == A_IRQ_STATUS) ? pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
+  wire [PROTO_W-1:0] proto_clr = (glb_wr && wr_addr_q == A_PROTO) ? pwdata[PROTO_W-1:0] & M_PROTO[PROTO_W-1:0] : {PROTO_W{1'b0}};
 
   // An event in the clock of its clearing write leaves the bit set
   always @(posedge clk or negedge rst_n) begin
@@ -611,7 +630,9 @@ module pk_reg #(
     endcase
   end
 
-  // Lane fields, selected by lane first and offset second
+  // Lane fields, selected by lane first and offset second. The lane is
+  // matched on the address bits, with no subtract before the multiplexer.
+  localparam integer LANE_FIRST = {27'd0, LANE_BLOCK_FIRST};
   reg [12:0] sel_live_rxph, sel_shadow_rxph, sel_prev_rxph, sel_edge_rx_lo, sel_edge_rx_hi;
   reg [6:0] sel_live_thu, sel_shadow_thu, sel_prev_thu, sel_off_up;
   reg [6:0] sel_live_thl, sel_shadow_thl, sel_prev_thl, sel_off_lo;
@@ -657,7 +678,7 @@ module pk_reg #(
     sel_limit       = 1'b0;
     sel_alarm       = 1'b0;
     for (li = 0; li < RXL; li = li + 1) begin
-      if ({27'd0, lane_idx} == li) begin
+      if ({27'd0, lane_block} == li + LANE_FIRST) begin
         sel_live_rxph   = upd_live_rxph[li*13+:13];
         sel_shadow_rxph = upd_shadow_rxph[li*13+:13];
         sel_prev_rxph   = upd_prev_rxph[li*13+:13];
@@ -687,7 +708,7 @@ module pk_reg #(
       end
     end
     for (li = 0; li < DQL; li = li + 1) begin
-      if ({27'd0, lane_idx} == li) begin
+      if ({27'd0, lane_block} == li + LANE_FIRST) begin
         sel_live_txph   = upd_live_txph[li*10+:10];
         sel_shadow_txph = upd_shadow_txph[li*10+:10];
         sel_prev_txph   = upd_prev_txph[li*10+:10];
@@ -727,31 +748,50 @@ module pk_reg #(
     endcase
   end
 
-  // Setup-phase capture
-  reg  [31:0] rdata_q;
-  reg         err_q;
+  // Setup-phase capture. The global and lane words and their hits are held
+  // apart and picked after the registers, which keeps that pick off the
+  // path from paddr.
+  reg  [31:0] glb_rdata_q;
+  reg  [31:0] ln_rdata_q;
+  reg         glb_hit_q;
+  reg         ln_hit_q;
+  reg         in_lanes_q;
+  reg         in_eye_q;
+  reg         eye_ok_q;
   reg         eye_sel_q;
 
   wire        eye_en = (PK_EYESCAN_EN != 0);
   wire        eye_ok = in_eye & eye_en & ~eye_busy;
-  wire        addr_hit = in_lanes ? ln_hit : (in_eye ? eye_ok : glb_hit);
 
   assign reg_eye_rd   = setup_ph & ~pwrite & eye_ok;
   assign reg_eye_addr = paddr[12:2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdata_q   <= 32'd0;
-      err_q     <= 1'b0;
-      eye_sel_q <= 1'b0;
+      glb_rdata_q <= 32'd0;
+      ln_rdata_q  <= 32'd0;
+      glb_hit_q   <= 1'b0;
+      ln_hit_q    <= 1'b0;
+      in_lanes_q  <= 1'b0;
+      in_eye_q    <= 1'b0;
+      eye_ok_q    <= 1'b0;
+      eye_sel_q   <= 1'b0;
     end else if (setup_ph) begin
-      rdata_q   <= in_lanes ? ln_rdata : (in_eye ? 32'd0 : glb_rdata);
-      err_q     <= ~addr_hit;
-      eye_sel_q <= in_eye & eye_ok & ~pwrite;
+      glb_rdata_q <= glb_rdata;
+      ln_rdata_q  <= ln_rdata;
+      glb_hit_q   <= glb_hit;
+      ln_hit_q    <= ln_hit;
+      in_lanes_q  <= in_lanes;
+      in_eye_q    <= in_eye;
+      eye_ok_q    <= eye_ok;
+      eye_sel_q   <= in_eye & eye_ok & ~pwrite;
     end
   end
 
-  assign prdata  = (access_ph && !pwrite) ? (eye_sel_q ? eye_rd_data : rdata_q) : 32'd0;
-  assign pslverr = access_ph & err_q;
+  wire [31:0] rdata = in_lanes_q ? ln_rdata_q : (in_eye_q ? 32'd0 : glb_rdata_q);
+  wire        addr_hit = in_lanes_q ? ln_hit_q : (in_eye_q ? eye_ok_q : glb_hit_q);
+
+  assign prdata  = (access_ph && !pwrite) ? (eye_sel_q ? eye_rd_data : rdata) : 32'd0;
+  assign pslverr = access_ph & ~addr_hit;
 
 endmodule

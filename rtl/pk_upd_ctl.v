@@ -47,7 +47,7 @@ module pk_upd_ctl (
     output wire       upd_trk_hold,
     output wire       upd_window_active,
     output reg  [1:0] upd_retrain_state,
-    output reg  [7:0] upd_evt
+    output wire [7:0] upd_evt
 );
 
   `include "pk_defs.vh"
@@ -78,6 +78,7 @@ module pk_upd_ctl (
   reg [ST_W-1:0] state_q;
   reg [CNT_W-1:0] count_q;
   reg [CNT_W-1:0] interval_q;
+  reg interval_clear_q;
   reg [3:0] since_fall_q;
   reg [3:0] ack_low_q;
   reg tail_q;
@@ -118,8 +119,14 @@ module pk_upd_ctl (
   wire [4:0] pin_lat = (cfg_rl < {1'b0, cfg_wl}) ? cfg_rl : {1'b0, cfg_wl};
   wire [5:0] pin_min = {2'b00, cfg_cmd_delay} + {1'b0, pin_lat};
   wire [5:0] settle_end = {2'b00, cfg_settle} + 6'd1;
-  wire [5:0] hold_settle = (settle_end > pin_min) ? settle_end - pin_min : 6'd0;
-  wire [5:0] hold_clocks = (hold_settle > HOLD_MIN) ? hold_settle : HOLD_MIN;
+
+  // The hold ends once count_q reaches max(HOLD_MIN, settle_end - pin_min).
+  // That bound is never above 16, so the count is compared by its low bits
+  // with pin_min added to them, and no subtract or wide compare follows the
+  // configuration.
+  wire [6:0] hold_low_sum = {1'b0, count_q[5:0]} + {1'b0, pin_min};
+  wire hold_done = (|count_q[CNT_W-1:6]) ||
+                   ((count_q[5:0] >= HOLD_MIN) && (hold_low_sum >= {1'b0, settle_end}));
 
   wire [3:0] quiet_clocks = (cfg_ack_latency == 4'd0) ? LAT_ONE : cfg_ack_latency;
 
@@ -128,6 +135,11 @@ module pk_upd_ctl (
   wire [4:0] ack_low_next = {1'b0, ack_low_q} + 5'd1;
   wire quiet_ok = !ack && !dfi_phyupd_req && (ack_low_next >= {1'b0, quiet_clocks});
   wire [CNT_W-1:0] count_inc = count_q + CNT_ONE;
+
+  // Clocks since the last tracking request fell. The clear is registered,
+  // because the fall comes late from the acknowledge, so the count holds
+  // a stale value in the clock after a fall and reads as zero then.
+  wire [CNT_W-1:0] interval = interval_clear_q ? {CNT_W{1'b0}} : interval_q;
 
   // ==========================================================================
   // Needs
@@ -138,8 +150,7 @@ module pk_upd_ctl (
   wire soft_retrain = reg_train_start && seq_init_complete;
 
   wire track_want = seq_init_complete && (update_need_q || (cfg_trk_en && track_diff));
-  wire track_ok = track_want && (interval_q >= cfg_min_interval) && !seq_gap_active &&
-                  !verify_due_q;
+  wire track_ok = track_want && (interval >= cfg_min_interval) && !seq_gap_active && !verify_due_q;
 
   // A pending tracking or eye-scan request yields to a retrain
   wire yield = retrain_need_q && !type_retrain;
@@ -220,7 +231,7 @@ module pk_upd_ctl (
       end
 
       ST_HOLD: begin
-        if (count_q >= {10'd0, hold_clocks}) begin
+        if (hold_done) begin
           state_d = ST_QUIET;
           count_d = {CNT_W{1'b0}};
           req_d   = 1'b0;
@@ -263,7 +274,11 @@ module pk_upd_ctl (
     endcase
   end
 
-  assign swap = swap_d;
+  // The window's swap is the same as swap_d, written with the command of
+  // this clock last because it comes late through the sequencer.
+  wire swap_early = (state_q == ST_WIN) && ack && (aln_busy == 18'd0);
+
+  assign swap = swap_early && !iss_burst;
 
   // Release tail: the acknowledge still high from a grant, for at most
   // ACK_LATENCY clocks after the request falls
@@ -315,16 +330,18 @@ module pk_upd_ctl (
   // starts after it, and no tracking request is raised meanwhile.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      interval_q     <= {CNT_W{1'b0}};
-      update_need_q  <= 1'b0;
-      verify_due_q   <= 1'b0;
-      verify_armed_q <= 1'b0;
-      gap_q          <= 1'b0;
+      interval_q       <= {CNT_W{1'b0}};
+      interval_clear_q <= 1'b0;
+      update_need_q    <= 1'b0;
+      verify_due_q     <= 1'b0;
+      verify_armed_q   <= 1'b0;
+      gap_q            <= 1'b0;
     end else begin
-      gap_q <= seq_gap_active;
+      gap_q            <= seq_gap_active;
 
-      if (fall && type_track) begin
-        interval_q <= {CNT_W{1'b0}};
+      interval_clear_q <= fall && type_track;
+      if (interval_clear_q) begin
+        interval_q <= CNT_ONE;
       end else if (interval_q != {CNT_W{1'b1}}) begin
         interval_q <= interval_q + CNT_ONE;
       end
@@ -403,10 +420,18 @@ module pk_upd_ctl (
   assign upd_trk_hold      = dfi_phyupd_req && type_track;
   assign upd_window_active = granted;
 
+  // The unused event bits are tied off, not registered, so every register
+  // of the netlist has a partner in the equivalence check.
+  localparam integer EV_USED = EV_SWAP + 1;
+
+  reg [EV_USED-1:0] evt_q;
+
+  assign upd_evt = {{(8 - EV_USED) {1'b0}}, evt_q};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_retrain_state <= 2'd0;
-      upd_evt           <= 8'd0;
+      evt_q             <= {EV_USED{1'b0}};
     end else begin
       if (esc_stop_q) begin
         upd_retrain_state <= 2'd3;
@@ -418,12 +443,11 @@ module pk_upd_ctl (
         upd_retrain_state <= 2'd0;
       end
 
-      upd_evt              <= 8'd0;
-      upd_evt[EV_TIMEOUT]  <= timeout;
-      upd_evt[EV_DEADLINE] <= deadline;
-      upd_evt[EV_STRAY]    <= stray;
-      upd_evt[EV_ESCALATE] <= escalate;
-      upd_evt[EV_SWAP]     <= swap_d;
+      evt_q[EV_TIMEOUT]  <= timeout;
+      evt_q[EV_DEADLINE] <= deadline;
+      evt_q[EV_STRAY]    <= stray;
+      evt_q[EV_ESCALATE] <= escalate;
+      evt_q[EV_SWAP]     <= swap_d;
     end
   end
 

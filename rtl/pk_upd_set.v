@@ -30,6 +30,32 @@ module pk_upd_set #(
 
   assign differs = shadow != live;
 
+  // Next values without a swap. The swap comes late, so it picks between
+  // these and the swapped copies in the last gate.
+  wire         write_first = restore || (load && probe_en) || rollback;
+  wire         swap_take = swap && !write_first;
+  reg  [W-1:0] live_kept;
+  reg  [W-1:0] prev_kept;
+  reg  [W-1:0] shadow_next;
+
+  always @(*) begin
+    live_kept   = live;
+    prev_kept   = prev;
+    shadow_next = shadow_we ? shadow_value : shadow;
+    if (restore) begin
+      live_kept   = restore_value;
+      prev_kept   = restore_value;
+      shadow_next = restore_value;
+    end else if (load && probe_en) begin
+      live_kept   = probe_value;
+      prev_kept   = probe_value;
+      shadow_next = probe_value;
+    end else if (rollback) begin
+      live_kept   = prev;
+      shadow_next = shadow_we ? shadow_value : prev;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live   <= RESET;
@@ -37,27 +63,12 @@ module pk_upd_set #(
       prev   <= RESET;
       afe    <= RESET;
     end else begin
-      if (restore) begin
-        live   <= restore_value;
-        shadow <= restore_value;
-        prev   <= restore_value;
-      end else if (load && probe_en) begin
-        live   <= probe_value;
-        shadow <= probe_value;
-        prev   <= probe_value;
-      end else if (rollback) begin
-        live   <= prev;
-        shadow <= shadow_we ? shadow_value : prev;
-      end else if (swap) begin
-        live <= shadow;
-        prev <= live;
-        if (shadow_we) shadow <= shadow_value;
-      end else if (shadow_we) begin
-        shadow <= shadow_value;
-      end
+      live   <= swap_take ? shadow : live_kept;
+      prev   <= swap_take ? live : prev_kept;
+      shadow <= shadow_next;
 
       // Probe where enabled, live elsewhere
-      afe <= probe_en ? probe_value : live;
+      afe    <= probe_en ? probe_value : live;
     end
   end
 
