@@ -356,8 +356,8 @@ counts that lane's illegal pairs. The slice window counts the illegal pairs of
 every lane that is not dead and each CRC failure of a group that holds no dead
 lane, so a dead lane and its group feed no alarm. A lane alarm is raised while
 a lane window is at LANE_ALARM or more, and the slice alarm while the slice
-window is at SLICE_ALARM or more. Alarms are evaluated only after
-``dfi_init_complete``. The windowed counts and alarms of every lane and the
+window is at SLICE_ALARM or more. The windows count, and alarms are
+evaluated, only while ``dfi_init_complete`` is high. The windowed counts and alarms of every lane and the
 slice are cleared when a retrain completes, and the exact counters are kept.
 CTRL.MON_CLEAR clears every exact counter within 4 clocks of its write, so a
 read that starts sooner can return the value before the clear.

@@ -168,6 +168,9 @@ module pk_mon (
   // ==========================================================================
   // A retrain clears every window in the clock it completes. Events of that
   // clock are still in the input register and land in the fresh window.
+  // Windows are also held clear until initial training completes, so the
+  // errors of untrained lanes never reach the first window of the link.
+  wire                 win_clear = seq_retrain_done || !seq_init_complete;
   wire [RXL*SUM_W-1:0] lane_sum;
 
   generate
@@ -180,7 +183,7 @@ module pk_mon (
       ) u_win (
           .clk     (clk),
           .rst_n   (rst_n),
-          .clear   (seq_retrain_done),
+          .clear   (win_clear),
           .boundary(boundary_q),
           .evt     (ill_s1[lane*CNT_W+:CNT_W]),
           .sum     (lane_sum[lane*SUM_W+:SUM_W])
@@ -248,7 +251,7 @@ module pk_mon (
       part_q      <= {PARTS * PART_W{1'b0}};
       crc_evt_q   <= 3'd0;
       slice_evt_q <= {SLICE_EVT_W{1'b0}};
-    end else if (seq_retrain_done) begin
+    end else if (win_clear) begin
       part_q      <= {PARTS * PART_W{1'b0}};
       crc_evt_q   <= 3'd0;
       slice_evt_q <= {SLICE_EVT_W{1'b0}};
@@ -269,7 +272,7 @@ module pk_mon (
   ) u_slice_win (
       .clk     (clk),
       .rst_n   (rst_n),
-      .clear   (seq_retrain_done),
+      .clear   (win_clear),
       .boundary(boundary_q),
       .evt     (slice_evt_q),
       .sum     (slice_sum)
@@ -309,7 +312,7 @@ module pk_mon (
       mon_win_slice <= {BUCKET_W{1'b0}};
       mon_alarm     <= {RXL + 1{1'b0}};
       mon_alarm_evt <= 1'b0;
-    end else if (seq_retrain_done) begin
+    end else if (win_clear) begin
       mon_win_lane  <= {RXL * BUCKET_W{1'b0}};
       mon_win_slice <= {BUCKET_W{1'b0}};
       mon_alarm     <= {RXL + 1{1'b0}};
