@@ -304,14 +304,16 @@ draw_class() {
   shuf -n "$want" --random-source=<(random_stream "$class:$rows") "$work/pool.$class"
 }
 
-control_count=$((count / 2))
+control_count=$(((count + 1) / 2))
 data_count=$((count - control_count))
 {
   draw_class control "$control_count"
   draw_class data "$data_count"
 } > "$work/drawn"
 
-id=$rows
+# Numbers follow the highest in the table, since a row whose line is gone
+# leaves it.
+id=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 while IFS=$'\t' read -r class file line ops; do
   id=$((id + 1))
   name=$(printf 'm%02d' "$id")
