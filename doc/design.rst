@@ -277,7 +277,9 @@ a receive gap, and WRTR then RDTR in LOOP mode in a write gap. A receive gap
 that follows a swap of any write phase measures the LOOP centre only, because
 those bursts cross the TX and RX settings of every DQ lane, and keeps its
 receive baseline. Only lanes whose live setting differs from previous are
-judged by the verify. A rolled-back lane keeps its old baseline, clears its
+judged by the verify. Until a gap has measured it, a baseline is that of the
+trained centre, taken as no errors, so a bad swap straight after training is
+rolled back too. A rolled-back lane keeps its old baseline, clears its
 accumulators and skips that gap's dither. The verify also runs while
 ``upd_trk_hold`` is high, when the dither is skipped.
 

@@ -453,14 +453,12 @@ module pk_dft_lane #(
   // ==========================================================================
   reg  [SUM_W-1:0] base_rx_q;
   reg  [SUM_W-1:0] base_tx_q;
-  reg              base_rx_ok_q;
-  reg              base_tx_ok_q;
   reg              changed_q;
 
   wire [  SUM_W:0] limit_rx = {1'b0, base_rx_q} + {1'b0, cfg_rb_margin};
   wire [  SUM_W:0] limit_tx = {1'b0, base_tx_q} + {1'b0, cfg_rb_margin};
-  wire             worse_rx = centre_meas && base_rx_ok_q && ({1'b0, sum_centre_q} > limit_rx);
-  wire             worse_tx = loop_meas && base_tx_ok_q && ({1'b0, sum_loop_q} > limit_tx);
+  wire             worse_rx = centre_meas && ({1'b0, sum_centre_q} > limit_rx);
+  wire             worse_tx = loop_meas && ({1'b0, sum_loop_q} > limit_tx);
   wire             roll_d = verify_go && verify_on && changed_q && !dead && (worse_rx || worse_tx);
 
   // Settings that the last swap changed
@@ -478,15 +476,15 @@ module pk_dft_lane #(
   end
 
   // A rolled-back lane keeps its old baseline, which belongs to the
-  // restored value, and sits out the dither of this gap.
+  // restored value, and sits out the dither of this gap. Until a gap has
+  // measured it, a baseline is that of the trained centre, taken as no
+  // errors, so a bad swap straight after training is still rolled back.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_rx_q    <= {SUM_W{1'b0}};
-      base_tx_q    <= {SUM_W{1'b0}};
-      base_rx_ok_q <= 1'b0;
-      base_tx_ok_q <= 1'b0;
-      rollback     <= 1'b0;
-      rolled_q     <= 1'b0;
+      base_rx_q <= {SUM_W{1'b0}};
+      base_tx_q <= {SUM_W{1'b0}};
+      rollback  <= 1'b0;
+      rolled_q  <= 1'b0;
     end else begin
       rollback <= roll_d;
       if (gap_clear) begin
@@ -497,12 +495,10 @@ module pk_dft_lane #(
 
       if (verify_go && base_update && !roll_d) begin
         if (centre_meas) begin
-          base_rx_q    <= sum_centre_q;
-          base_rx_ok_q <= 1'b1;
+          base_rx_q <= sum_centre_q;
         end
         if (loop_meas) begin
-          base_tx_q    <= sum_loop_q;
-          base_tx_ok_q <= 1'b1;
+          base_tx_q <= sum_loop_q;
         end
       end
     end
