@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+# ============================================================================
+# coverage_report.py : coverage figures per RTL file and unit
+# ============================================================================
+import argparse
+import collections
+import os
+import re
+import sys
+
+KINDS = ("line", "branch")
+
+
+# Points of one source location are joined over instances and parameter
+# sets, so a point counts as hit when any instance hit it.
+def read_points(path):
+    points = collections.Counter()
+    with open(path, encoding="latin-1") as data:
+        for text in data:
+            match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+            key = (source(fields.get("f", "")), int(fields.get("l", 0)), int(fields.get("n", 0)),
+                   fields.get("t", ""), fields.get("o", ""))
+            points[key] += int(match.group(2))
+    return points
+
+
+# Paths are cut back to the repository, whichever folder the build ran in
+def source(path):
+    for top in ("rtl/", "dv/"):
+        if top in path:
+            return top + path.split(top, 1)[1]
+    return path
+
+
+# A waiver names its file, its lines and a word of its first line, so that
+# a waiver left behind by an edit of the RTL stops the report.
+def read_waivers(path):
+    waivers = []
+    with open(path) as table:
+        for number, text in enumerate(table, 1):
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            where = f"{path}:{number}"
+            fields = text.split(None, 3)
+            if len(fields) < 4 or not fields[3].strip():
+                sys.exit(f"{where}: a waiver needs a file, lines, an anchor and a reason")
+            first, _, last = fields[1].partition("-")
+            first, last = int(first), int(last or first)
+            with open(fields[0]) as rtl:
+                lines = rtl.read().splitlines()
+            if first > len(lines) or fields[2] not in lines[first - 1]:
+                sys.exit(f"{where}: line {first} of {fields[0]} no longer holds {fields[2]}")
+            waivers.append({"file": fields[0], "first": first, "last": last,
+                            "where": where, "used": 0})
+    return waivers
+
+
+def read_covers(paths):
+    covers = {}
+    for path in paths:
+        with open(path) as checker:
+            text = checker.read()
+        for match in re.finditer(r"(\w+)\s*:\s*cover\b", text):
+            covers[(path, match.group(1))] = text.count("\n", 0, match.end()) + 1
+    return covers
+
+
+def unit(path):
+    if "/wrap/" in path:
+        return "wrap"
+    stem = os.path.basename(path).split(".")[0]
+    return stem.split("_")[1] if stem.startswith("pk_") else stem
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:6.1f}%" if total else f"{'-':>7s}"
+
+
+def figure(counts):
+    return f"{counts[0]:6d}/{counts[1]:<6d} {percent(*counts)}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data")
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--limit", type=float, default=90.0)
+    parser.add_argument("--uncovered", help="file for the list of points never hit")
+    parser.add_argument("--sva", nargs="*", default=[], help="checkers with cover points")
+    parser.add_argument("--rtl", nargs="*", default=[], help="RTL files expected in the data")
+    options = parser.parse_args()
+
+    points = read_points(options.data)
+    waivers = read_waivers(options.waivers)
+
+    # Sums per file
+    files = {path: {kind: [0, 0] for kind in KINDS + ("waived",)} for path in options.rtl}
+    hits = {}
+    misses = []
+    for (path, line, column, kind, name), count in sorted(points.items()):
+        if kind == "user" and path.startswith("dv/sva/"):
+            hits[(path, name)] = hits.get((path, name), 0) + count
+        if kind not in KINDS or not path.startswith("rtl/"):
+            continue
+        entry = files.setdefault(path, {kind: [0, 0] for kind in KINDS + ("waived",)})
+        waiver = next((w for w in waivers
+                       if w["file"] == path and w["first"] <= line <= w["last"]), None)
+        if waiver:
+            waiver["used"] += 1
+            entry["waived"][1] += 1
+            continue
+        entry[kind][1] += 1
+        entry[kind][0] += count > 0
+        if count == 0:
+            misses.append(f"{path}:{line}:{column} {kind} {name}")
+
+    # Per file and per unit
+    units = collections.defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
+    print(f"{'file':32s} {'lines':>21s} {'branches':>21s} {'waived':>7s}")
+    for path in sorted(files):
+        entry = files[path]
+        print(f"{path:32s} {figure(entry['line'])} {figure(entry['branch'])} "
+              f"{entry['waived'][1]:7d}")
+        for kind in KINDS:
+            units[unit(path)][kind][0] += entry[kind][0]
+            units[unit(path)][kind][1] += entry[kind][1]
+    print()
+    print(f"{'unit':32s} {'lines':>21s} {'branches':>21s}")
+    for name in sorted(units):
+        print(f"{name:32s} {figure(units[name]['line'])} {figure(units[name]['branch'])}")
+
+    # Totals against the limit
+    print()
+    failed = False
+    for kind in KINDS:
+        hit = sum(units[name][kind][0] for name in units)
+        total = sum(units[name][kind][1] for name in units)
+        share = 100.0 * hit / total if total else 0.0
+        failed |= share < options.limit
+        print(f"total {kind:8s} {hit}/{total} {share:.1f}% (limit {options.limit:g}%)")
+    for waiver in waivers:
+        if not waiver["used"]:
+            print(f"{waiver['where']}: waiver matches no coverage point")
+
+    # SVA cover points, from the checker sources so that unbound ones show
+    covers = read_covers(options.sva)
+    print()
+    print(f"cover points: {sum(1 for key in covers if hits.get(key))} of {len(covers)} hit")
+    for (path, name), line in sorted(covers.items(), key=lambda item: (item[0][0], item[1])):
+        if (path, name) not in hits:
+            print(f"  not in the build: {path}:{line} {name}")
+        elif not hits[(path, name)]:
+            print(f"  never hit:        {path}:{line} {name}")
+
+    if options.uncovered:
+        with open(options.uncovered, "w") as listing:
+            listing.write("".join(miss + "\n" for miss in misses))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,21 @@
+// ============================================================================
+// coverage_save.sv : coverage file written when the model finishes
+// ============================================================================
+
+module pk_coverage_save;
+
+  import "DPI-C" context function void pk_coverage_write(input string name);
+
+  string test;
+  string seed;
+
+  // One file per run, named test.seed, so that parallel runs never share one
+  final begin
+    if (!$value$plusargs("test=%s", test)) test = "coverage";
+    if (!$value$plusargs("seed=%s", seed)) seed = "1";
+    pk_coverage_write({test, ".", seed, ".dat"});
+  end
+
+endmodule
+
+bind pk_slice pk_coverage_save u_pk_coverage_save ();
