@@ -63,11 +63,18 @@ SIM_VERILATE := $(POPPY) verilate
 # Registers are paired one to one, and one may hold the complement of its
 # partner because the ASAP7 flops with a reset have an inverted output only.
 # Only exit 0 is a pass. Exit 2 (no answer) fails like a difference.
+#
+# Synthesis removes register bits that hold their reset value in every
+# reachable state (masked register fields, for example) and registers that
+# no output reads, and those leave partners of the reference without a pair.
+# equiv_ref.sh removes the same bits from the reference by a proof of its
+# own, so the pairing holds.
 equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
   $(GATESYN) ref --top $(TOP) -D $(MACRO_DEFINE) \
     $(addprefix --blackbox ,$(MACRO_CELLS)) \
     -F $(FILELIST) $(MACRO_MODELS) \
-    -o $(1)/in/ref.v --findings $(1)/in/findings.txt > $(1)/ref.log 2>&1 && \
+    -o $(1)/in/rtl.v --findings $(1)/in/findings.txt > $(1)/ref.log 2>&1 && \
+  tools/equiv_ref.sh $(TOP) $(1) && \
   { printf '%s\n' \
       "input_paths: ['in/ref.v', 'in/net.v']" \
       "verilog_design1_top: '$(TOP)'" \
@@ -90,7 +97,9 @@ equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
   cd $(1) && { $(EQCHECK) --config job.yaml > equiv.log 2>&1; status=$$?; \
     grep -o 'Verdict: .*' equiv.log | cut -c1-400; exit $$status; }
 
-EQUIV_WALL_S ?= 1800
+# The routed units of about 84,000 cells took 12 to 27 minutes on a loaded
+# machine with two threads.
+EQUIV_WALL_S ?= 3600
 EQUIV_CLOCK  ?= pk_clk
 
 # ----------------------------------------------------------------------------
