@@ -61,6 +61,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 PK_UTILIZATION_pk_reg = 16
 PK_UTILIZATION_pk_upd = 23
 
+# The top glue is a few dozen cells, so its core is sized for its power
+# grid and pins rather than for its cells.
+PK_UTILIZATION_pk_glue = 5
+
 # The eye scanner's RAM is 20 um wide and 167 um tall, so its core is tall.
 PK_ASPECT_pk_eye = 4
 

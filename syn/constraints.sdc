@@ -35,7 +35,7 @@ set in_delay_min   30
 set out_delay_max  [expr {0.40 * $clk_period}]
 set out_delay_min  -20
 
-set data_inputs [delete_from_list [all_inputs] [get_ports [list $clk_port_name $rst_port_name]]]
+set data_inputs [delete_from_list [all_inputs] [get_ports $clk_port_name]]
 
 set_input_delay  -max $in_delay_max  -clock $clk_name $data_inputs
 set_input_delay  -min $in_delay_min  -clock $clk_name $data_inputs
@@ -49,14 +49,11 @@ set_load 2.0 [all_outputs]
 # Reset
 # ----------------------------------------------------------------------------
 # pk_rst_n asserts asynchronously and only reaches the reset synchronizer,
-# so it has no timing relation to pk_clk. A unit's rst_n comes from that
-# synchronizer, a flop on pk_clk, and is timed like a data input.
+# so it has no timing relation to pk_clk and its budget is not timed. A
+# unit's rst_n comes from that synchronizer, a flop on pk_clk, and is timed
+# like a data input.
 if {$rst_port_name eq "pk_rst_n"} {
   set_false_path -from [get_ports pk_rst_n]
-} else {
-  set_input_delay -max $in_delay_max -clock $clk_name [get_ports rst_n]
-  set_input_delay -min $in_delay_min -clock $clk_name [get_ports rst_n]
-  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports rst_n]
 }
 
 # The synchronized reset is one net to every flop and is buffered only

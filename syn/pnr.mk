@@ -5,21 +5,47 @@
 # The slice is far past the size that one layout run takes, so every unit
 # is synthesized and laid out alone, from syn/config.mk and
 # syn/constraints.sdc, with the full clock and the port budgets of the slice.
-PNR_UNITS ?= pk_reg pk_seq pk_aln pk_mon pk_upd pk_tim pk_thr pk_pat pk_cod pk_eye pk_dft
+# pk_glue holds the top's reset synchronizer and DFI input register.
+PNR_UNITS ?= pk_glue pk_reg pk_seq pk_aln pk_mon pk_upd pk_tim pk_thr pk_pat pk_cod pk_eye pk_dft
 PNR_BUILD := $(BUILD)/pnr
+PNR_RUNS  ?= 2
 
 PNR_TARGETS   := $(addprefix pnr-,$(PNR_UNITS))
 EQUIV_TARGETS := $(addprefix pnr-equiv-,$(PNR_UNITS))
 
-.PHONY: pnr pnr-equiv pnr-reset pnr-summary $(PNR_TARGETS) $(EQUIV_TARGETS)
+.PHONY: signoff pnr pnr-equiv pnr-reset pnr-gate pnr-report pnr-readme $(PNR_TARGETS) \
+        $(EQUIV_TARGETS)
 
+# Each routed netlist is checked, and the report then fails on any unit that
+# does not pass.
 pnr: $(PNR_TARGETS)
-	@$(MAKE) --no-print-directory pnr-summary
+	@$(MAKE) --no-print-directory -k $(EQUIV_TARGETS); \
+	$(MAKE) --no-print-directory pnr-report
 
 pnr-equiv: $(EQUIV_TARGETS)
 
-pnr-summary:
-	@python3 syn/pnr_summary.py $(PNR_BUILD) $(PNR_UNITS)
+# The table of every unit, which fails on a missing report or a failed
+# figure. pnr-readme also writes it into the README's layout table.
+pnr-report:
+	@python3 syn/layout_report.py $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-readme:
+	@python3 syn/layout_report.py --update README.rst $(PNR_BUILD) $(PNR_UNITS)
+
+# ----------------------------------------------------------------------------
+# Whole sign-off
+# ----------------------------------------------------------------------------
+# Every step runs even after another fails, and the target fails at the
+# end if any did. PNR_RUNS layouts run at once.
+signoff:
+	@status=0; \
+	$(MAKE) --no-print-directory synth || status=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_RUNS) $(PNR_TARGETS) || status=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_RUNS) $(EQUIV_TARGETS) || status=1; \
+	$(MAKE) --no-print-directory pnr-reset || status=1; \
+	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # One unit
@@ -59,7 +85,7 @@ equiv_dir  = $(PNR_BUILD)/$(equiv_unit)/equiv
 
 $(EQUIV_TARGETS): TOP = $(equiv_unit)
 $(EQUIV_TARGETS): FILELIST = $(PNR_BUILD)/$(TOP)/rtl/pk_slice.f
-$(EQUIV_TARGETS): EQUIV_CLOCK = clk
+$(EQUIV_TARGETS): EQUIV_CLOCK = $(if $(filter pk_glue,$(equiv_unit)),pk_clk,clk)
 $(EQUIV_TARGETS): libraries
 	@test -f $(PNR_BUILD)/$(TOP)/flow/results/asap7/$(TOP)/base/6_final.v -a -f $(FILELIST) || \
 	  { echo "no routed netlist of $(TOP), run make pnr-$(TOP)" >&2; exit 1; }
@@ -73,15 +99,40 @@ $(EQUIV_TARGETS): libraries
 # ----------------------------------------------------------------------------
 # Reset from unknown state
 # ----------------------------------------------------------------------------
-# The whole slice is synthesized and run from unknown register values in
-# four states, and every control output must be known after reset.
+# The netlist of make synth is run from unknown register values in four
+# states, and every control output must be known after reset.
 RESET_DIR   := $(PNR_BUILD)/reset_x
 CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+SLICE_NET   := $(BUILD)/synth/$(TOP).v
 
 pnr-reset: libraries
+	@test -f $(SLICE_NET) || { echo "no netlist $(SLICE_NET), run make synth" >&2; exit 1; }
 	@rm -rf $(RESET_DIR)
-	@echo "synthesis of $(TOP) into $(RESET_DIR)/synth"
-	@$(call synth_run,$(RESET_DIR)/synth,)
 	@echo "reset from unknown state in $(RESET_DIR)"
 	@$(call gate_sim_run,$(RESET_DIR),$(CELL_MODELS) $(MACRO_MODELS) \
-	  $(RESET_DIR)/synth/$(TOP).v dv/gate/tb_reset_x.v,tb_reset_x)
+	  $(SLICE_NET) dv/gate/tb_reset_x.v,tb_reset_x)
+
+# ----------------------------------------------------------------------------
+# Top-level test of the netlist
+# ----------------------------------------------------------------------------
+# The C++ harness drives the netlist of make synth in place of the RTL, with
+# the cell models and the RAM model, and the test passes on exit 0 as in
+# make test. The bound checkers read signals that synthesis has flattened,
+# so they are left out of this build.
+GATE_DIR     := $(PNR_BUILD)/gate
+GATE_LIST    := $(abspath $(GATE_DIR))/netlist.f
+GATE_TESTS   ?= train_accuracy.1
+GATE_TIMEOUT ?= 3600
+
+gate_dv = $(MAKE) -f dv/dv.mk --no-print-directory DV_SIM=simulator \
+  DV_BUILD=$(GATE_DIR) DV_FILELIST=$(GATE_LIST) DV_SVA= DV_JOBS=$(JOBS) \
+  DV_TESTS="$(GATE_TESTS)" DV_TIMEOUT=$(GATE_TIMEOUT)
+
+pnr-gate: libraries
+	@test -f $(SLICE_NET) || { echo "no netlist $(SLICE_NET), run make synth" >&2; exit 1; }
+	@rm -rf $(GATE_DIR)
+	@mkdir -p $(GATE_DIR)
+	@printf '%s\n' $(abspath $(CELL_MODELS) $(MACRO_MODELS) $(SLICE_NET)) > $(GATE_LIST)
+	@echo "top-level test of $(SLICE_NET) in $(GATE_DIR)"
+	@$(gate_dv) $(GATE_DIR)/obj_simulator/Vtb
+	@$(gate_dv) run

@@ -1,10 +1,16 @@
 # ============================================================================
-# pnr_corners.tcl : worst setup and hold path at every corner
+# pnr_corners.tcl : routing state and worst paths at every corner
 # ============================================================================
 
 set report [file join $::env(REPORTS_DIR) 6_corners.rpt]
 file delete -force $report
 
+# Routing state
+set channel [open $report w]
+puts $channel "routed [expr {[design_is_routed] ? "all" : "incomplete"}]"
+close $channel
+
+# Worst setup and hold path
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     set channel [open $report a]

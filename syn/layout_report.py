@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+# ============================================================================
+# layout_report.py : layout table of every unit for the README
+# ============================================================================
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+ROUTED_LINE = re.compile(r"^routed (all|incomplete)$")
+CORNER_LINE = re.compile(r"^corner (\S+) delay (max|min)$")
+SLACK_LINE = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)")
+VERDICTS = {0: "equal", 1: "different", 2: "no answer"}
+
+
+class Missing(Exception):
+    pass
+
+
+def read_json(path):
+    if not path.exists():
+        raise Missing(f"no report {path}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise Missing(f"unreadable report {path}: {error}") from error
+
+
+def metric(figures, name, path):
+    if name not in figures:
+        raise Missing(f"no {name} in {path}")
+    return figures[name]
+
+
+# ----------------------------------------------------------------------------
+# Routing state and worst slack of each corner
+# ----------------------------------------------------------------------------
+def corner_report(path):
+    if not path.exists():
+        raise Missing(f"no report {path}")
+    routed = None
+    slacks = {}
+    key = None
+    for line in path.read_text().splitlines():
+        match = ROUTED_LINE.match(line)
+        if match:
+            routed = match.group(1)
+            continue
+        match = CORNER_LINE.match(line)
+        if match:
+            key = match.groups()
+            continue
+        match = SLACK_LINE.match(line)
+        if match and key:
+            slack = float(match.group(1))
+            slacks[key] = min(slack, slacks.get(key, slack))
+    if routed is None:
+        raise Missing(f"no routing state in {path}")
+    for corner in CORNERS:
+        for delay in ("max", "min"):
+            if (corner, delay) not in slacks:
+                raise Missing(f"no {delay} delay path of corner {corner} in {path}")
+    return routed, slacks
+
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+# Every port but the clock needs a minimum and a maximum delay in the
+# constraints that the router wrote with the routed netlist.
+PORT_LINE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([^\s;]+)\s*;")
+DELAY_LINE = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\b.*\[get_ports \{([^}]*)\}\]")
+CLOCK_LINE = re.compile(r"^create_clock\s.*\[get_ports \{([^}]*)\}\]")
+
+
+def netlist_ports(path, unit):
+    if not path.exists():
+        raise Missing(f"no netlist {path}")
+    ports = {}
+    inside = False
+    for line in path.read_text().splitlines():
+        if line.startswith(f"module {unit}"):
+            inside = True
+        elif inside and line.startswith("endmodule"):
+            break
+        match = PORT_LINE.match(line) if inside else None
+        if match:
+            direction, high, low, name = match.groups()
+            if high is None:
+                ports[name] = direction
+            else:
+                first, last = sorted((int(high), int(low)))
+                for bit in range(first, last + 1):
+                    ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise Missing(f"no ports of {unit} in {path}")
+    return ports
+
+
+def port_budgets(netlist, constraints, unit):
+    ports = netlist_ports(netlist, unit)
+    if not constraints.exists():
+        raise Missing(f"no constraints {constraints}")
+    clocks = set()
+    delays = {}
+    for line in constraints.read_text().splitlines():
+        match = CLOCK_LINE.match(line)
+        if match:
+            clocks.update(match.group(1).split())
+            continue
+        match = DELAY_LINE.match(line)
+        if match:
+            direction, kind, names = match.groups()
+            for name in names.split():
+                delays.setdefault((direction, name), set()).add(kind)
+    if not clocks:
+        raise Missing(f"no clock in {constraints}")
+    lacking = [
+        name for name, direction in ports.items()
+        if name not in clocks and delays.get((direction, name)) != {"min", "max"}
+    ]
+    return len(ports) - len(clocks), lacking
+
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlist
+# ----------------------------------------------------------------------------
+def equivalence(path):
+    report = read_json(path)
+    code = report.get("exit_code")
+    if code is None:
+        return "not finished"
+    return VERDICTS.get(code, f"not run (exit {code})")
+
+
+# ----------------------------------------------------------------------------
+# One unit
+# ----------------------------------------------------------------------------
+# A figure that cannot be read shows as "missing" in its cell, and the
+# reason is listed with the faults.
+def unit_row(build, unit):
+    base = build / unit / "flow"
+    logs = base / "logs" / "asap7" / unit / "base"
+    reports = base / "reports" / "asap7" / unit / "base"
+    faults = []
+
+    def read(reader, *arguments):
+        try:
+            return reader(*arguments)
+        except Missing as missing:
+            faults.append(str(missing))
+            return None
+
+    final_path = logs / "6_report.json"
+    route_path = logs / "5_2_route.json"
+    final = read(read_json, final_path)
+    route = read(read_json, route_path)
+    cells = read(metric, final, "finish__design__instance__count__stdcell", final_path) \
+        if final is not None else None
+    drc = read(metric, route, "detailedroute__route__drc_errors", route_path) \
+        if route is not None else None
+    corners = read(corner_report, reports / "6_corners.rpt")
+    routed, slacks = corners if corners is not None else (None, {})
+    verdict = read(equivalence, build / unit / "equiv" / "report.json")
+    results = base / "results" / "asap7" / unit / "base"
+    budgets = read(port_budgets, results / "6_final.v", results / "6_final.sdc", unit)
+
+    for (corner, delay), slack in sorted(slacks.items()):
+        if slack < 0.0:
+            kind = "setup" if delay == "max" else "hold"
+            faults.append(f"{corner} {kind} slack {slack:.1f} ps")
+    if drc not in (None, 0):
+        faults.append(f"{drc} router violations")
+    if routed not in (None, "all"):
+        faults.append("nets left unrouted")
+    if budgets is not None and budgets[1]:
+        faults.append(f"{len(budgets[1])} ports without a minimum and a maximum delay,"
+                      f" such as {budgets[1][0]}")
+    if verdict not in (None, "equal"):
+        faults.append(f"routed netlist equivalence: {verdict}")
+
+    def cell(value, form="{}"):
+        return "missing" if value is None else form.format(value)
+
+    row = [unit, cell(cells, "{:,}")]
+    row += [cell(slacks.get((corner, delay)), "{:.1f}") for corner in CORNERS for delay in ("max", "min")]
+    timed = None if budgets is None else f"{budgets[0] - len(budgets[1]):,} of {budgets[0]:,}"
+    row += [cell(drc), cell(routed), cell(timed), cell(verdict)]
+    return row, faults
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+HEADS = [
+    ("Unit", ""),
+    ("Cells", ""),
+    ("WC setup", "(ps)"),
+    ("WC hold", "(ps)"),
+    ("BC setup", "(ps)"),
+    ("BC hold", "(ps)"),
+    ("DRC", ""),
+    ("Routed", "nets"),
+    ("Ports with", "min and max"),
+    ("Routed netlist", "equivalence"),
+]
+
+
+def rst_table(rows):
+    widths = [max(len(head), len(second)) for head, second in HEADS]
+    for row in rows:
+        widths = [max(width, len(cell)) for width, cell in zip(widths, row)]
+    rule = "  ".join("=" * width for width in widths)
+
+    def line(cells):
+        return "  ".join(cell.ljust(width) for cell, width in zip(cells, widths)).rstrip()
+
+    lines = [rule, line([head for head, _ in HEADS]), line([second for _, second in HEADS]), rule]
+    lines += [line(row) for row in rows]
+    lines.append(rule)
+    return "\n".join(lines)
+
+
+# The layout table of a document is the simple table whose first heading is
+# "Unit" and whose second row of headings ends in "equivalence".
+def replace_table(path, table):
+    lines = path.read_text().splitlines()
+    for start in range(len(lines) - 3):
+        rule = lines[start]
+        if (
+            rule.startswith("=")
+            and set(rule) <= {"=", " "}
+            and lines[start + 1].startswith("Unit ")
+            and lines[start + 2].rstrip().endswith("equivalence")
+        ):
+            end = start + 3
+            rules = 1
+            while end < len(lines) and rules < 3:
+                if lines[end] == rule:
+                    rules += 1
+                end += 1
+            if rules == 3:
+                lines[start:end] = table.splitlines()
+                path.write_text("\n".join(lines) + "\n")
+                return True
+    return False
+
+
+def main():
+    arguments = sys.argv[1:]
+    document = None
+    if len(arguments) >= 2 and arguments[0] == "--update":
+        document = Path(arguments[1])
+        arguments = arguments[2:]
+    if len(arguments) < 2:
+        print("usage: layout_report.py [--update FILE.rst] BUILD_DIR UNIT...", file=sys.stderr)
+        return 2
+    build = Path(arguments[0])
+    rows = []
+    problems = []
+    for unit in arguments[1:]:
+        row, faults = unit_row(build, unit)
+        rows.append(row)
+        problems += [f"{unit}: {fault}" for fault in faults]
+
+    table = rst_table(rows)
+    print(table)
+    if document is not None and not replace_table(document, table):
+        problems.append(f"no layout table in {document}")
+    for problem in problems:
+        print(problem, file=sys.stderr)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
