@@ -42,6 +42,8 @@ void Controller::on_reset() {
   req_seen_       = false;
   write_then_ack_ = false;
   granting_       = false;
+  dropped_        = false;
+  ref_with_ack_   = false;
   window_open_    = false;
 }
 
@@ -83,7 +85,7 @@ bool Controller::drain(uint64_t limit) {
 // Bus rules
 // ============================================================================
 bool Controller::owns_bus(int64_t clock) const {
-  return !harness_.init_complete() || ack_ || clock < gap_until_;
+  return !harness_.init_complete() || (ack_ && !config_.ignore_ack) || clock < gap_until_;
 }
 
 bool Controller::can_issue(int op, uint32_t addr, int64_t clock) const {
@@ -228,6 +230,14 @@ void Controller::step() {
     top.dfi_cmd_op    = static_cast<uint8_t>(raw_op_);
     top.dfi_cmd_addr  = raw_addr_;
     if (raw_op_ == kOpRd) top.dfi_rddata_en = 1;
+    return;
+  }
+
+  // A REF in the clock of the acknowledge, which breaks the bus rules
+  if (ref_with_ack_) {
+    ref_with_ack_ = false;
+    issue(kOpRef, 0, nullptr, clock);
+    ++busy_clocks_;
     return;
   }
 
@@ -407,7 +417,8 @@ void Controller::handle_update(int64_t clock) {
     window_.fall = clock;
   }
 
-  if (!granting_ && req) {
+  if (!req) dropped_ = false;
+  if (!granting_ && !dropped_ && req) {
     bool give = false;
     switch (config_.grant) {
       case Grant::Prompt:
@@ -421,6 +432,11 @@ void Controller::handle_update(int64_t clock) {
         break;
       case Grant::AfterWrite:
         give = write_then_ack_;
+        break;
+      case Grant::WithRefresh:
+        give = config_.refresh && clock >= gap_until_ &&
+               (last_ref_ < 0 || clock >= last_ref_ + harness_.timing().trefi);
+        ref_with_ack_ = give;
         break;
       case Grant::Deny:
       case Grant::AfterWithdraw:
@@ -451,7 +467,14 @@ void Controller::handle_update(int64_t clock) {
     ack_ = true;
     // A rule-breaking acknowledge is held for one clock at least
     int hold = window_.granted ? config_.release : std::max(1, config_.release);
-    if (!req && clock >= req_fall_ + hold) {
+    if (req && window_.granted && config_.ack_pulse > 0 &&
+        clock >= window_.ack + config_.ack_pulse) {
+      // Dropped while the request is still high, and not given again
+      ack_            = false;
+      granting_       = false;
+      dropped_        = true;
+      window_.release = clock;
+    } else if (!req && clock >= req_fall_ + hold) {
       ack_            = false;
       granting_       = false;
       window_.release = clock;

@@ -25,7 +25,8 @@ enum class Grant {
   Deny,           // never
   AtTimeout,      // in the clock the response timeout expires
   AfterWithdraw,  // in the first clock after a withdrawal, a rule break
-  AfterWrite      // a WR in the clock the request is seen, the grant next
+  AfterWrite,     // a WR in the clock the request is seen, the grant next
+  WithRefresh     // in the clock of the controller's next REF, a rule break
 };
 
 struct CtrlConfig {
@@ -42,6 +43,10 @@ struct CtrlConfig {
   int    ack_latency      = 4;
   bool   check_error_flag = true;
   int    hazard           = 40;  // clocks between a write and a read of one address
+
+  // Rule breaks inside a granted window
+  bool ignore_ack = false;  // commands go on while the acknowledge is high
+  int  ack_pulse  = 0;      // clocks of acknowledge before it drops early, 0 for never
 };
 
 // One update window as the controller saw it
@@ -180,6 +185,8 @@ class Controller {
   bool                      req_seen_       = false;
   bool                      write_then_ack_ = false;
   bool                      granting_       = false;
+  bool                      dropped_        = false;  // acknowledge dropped early
+  bool                      ref_with_ack_   = false;
   int64_t                   req_rise_       = -1;
   int64_t                   req_fall_       = -1;
   int64_t                   last_cmd_       = -1;

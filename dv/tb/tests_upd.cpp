@@ -817,6 +817,70 @@ void start_traffic(Bench& b) {
   b.h.run_until([&] { return b.ctrl().writes() >= 32; }, 2000);
 }
 
+// Closing checks of an update test, after the traffic has drained
+int close_update(Bench& b, const char* test, uint64_t min_reads) {
+  Controller& ctrl = b.ctrl();
+  b.h.check(b.watch.stray_acks.empty(), "%s: %zu stray acknowledges, expected none", test,
+            b.watch.stray_acks.size());
+  b.h.check(ctrl.reads_checked() > min_reads && ctrl.reads_unchecked() == 0,
+            "%s: %llu reads checked and %llu unchecked, expected more than %llu and none", test,
+            static_cast<unsigned long long>(ctrl.reads_checked()),
+            static_cast<unsigned long long>(ctrl.reads_unchecked()),
+            static_cast<unsigned long long>(min_reads));
+  check_clean_link(b, test);
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// A swap made with TRACK.ENABLE clear, or without the tracker, makes no verify
+// due, so an UPDATE_REQ written straight after it is served once MIN_INTERVAL
+// and the quiet interval have passed, with no refresh gap in between.
+void check_no_verify_hold(Bench& b, int lane, int min_interval, const char* test) {
+  const int trfc = b.h.timing().trfc, trefi = b.h.timing().trefi;
+  b.h.run_until(
+      [&] {
+        int64_t since = b.watch.ctrl_refs.empty() ? 0 : b.now() - b.watch.ctrl_refs.back();
+        return since > trfc + 20 && since < trefi - 400 && !b.h.phyupd_req();
+      },
+      static_cast<uint64_t>(2 * trefi));
+
+  // Two swaps in a row, the second asked for as soon as the first has ended
+  int64_t fall = -1;
+  for (int round = 0; round < 2; ++round) {
+    LaneRestore next   = open_setting(b, (lane + 3 * round) % kRxLanes, 8, 4);
+    AfeCodes    expect = b.h.codes();
+    apply_codes(expect, (lane + 3 * round) % kRxLanes, next);
+    b.h.expect_swap(expect);
+    size_t index = b.watch.requests.size();
+    write_shadow(b, (lane + 3 * round) % kRxLanes, next);
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    bool ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); },
+        static_cast<uint64_t>(min_interval + 2000));
+    if (!b.h.check(ended, "%s: UPDATE_REQ %d of the pair not served", test, round)) return;
+    const Request& r = b.watch.requests[index];
+    b.h.check(r.granted() && b.h.codes() == expect, "%s: override %d of the pair not swapped in",
+              test, round);
+    if (round == 0) {
+      fall = r.fall;
+      continue;
+    }
+    bool gap = false;
+    for (int64_t ref : b.watch.ctrl_refs) gap = gap || (ref >= fall && ref < r.rise);
+    b.h.note("%s: UPDATE_REQ straight after the swap ending %lld, request %lld clocks later, "
+             "MIN_INTERVAL %d",
+             test, static_cast<long long>(fall), static_cast<long long>(r.rise - fall),
+             min_interval);
+    b.h.check(!gap, "%s: a REF fell between the two swaps, so the verify rule was not exercised",
+              test);
+    b.h.check(r.rise - fall >= min_interval && r.rise - fall <= min_interval + 24,
+              "%s: second request %lld clocks after the first swap, expected MIN_INTERVAL %d plus "
+              "the UPDATE_REQ write",
+              test, static_cast<long long>(r.rise - fall), min_interval);
+  }
+}
+
 // ============================================================================
 // Injection plans
 // ============================================================================
@@ -1157,17 +1221,12 @@ int run_update_cost(const TestArgs& args, int rl, int updates, const char* test)
             done, windows, updates);
   b.h.check(b.h.update_timeouts() == 0, "%s: %llu requests withdrawn", test,
             static_cast<unsigned long long>(b.h.update_timeouts()));
-  b.h.check(ctrl.reads_unchecked() == 0, "%s: %llu reads met a closed eye", test,
-            static_cast<unsigned long long>(ctrl.reads_unchecked()));
   uint32_t irq   = irq_status(b);
   uint32_t proto = b.apb().rd(PK_REG_PROTO);
   b.h.check(!(irq & (PK_IRQ_ROLLBACK | PK_IRQ_UPD_TIMEOUT | PK_IRQ_UPD_DEADLINE | PK_IRQ_PROTO |
                      PK_IRQ_ALARM)),
             "%s: IRQ_STATUS 0x%03x (PROTO 0x%x) after in-eye updates", test, irq, proto);
-  check_clean_link(b, test);
-  report_traffic(b, test);
-  b.h.finish();
-  return b.h.errors();
+  return close_update(b, test, 10 * static_cast<uint64_t>(updates));
 }
 
 int test_update_cost(const TestArgs& args) { return run_update_cost(args, 8, 1000, "update_cost"); }
@@ -1277,16 +1336,7 @@ int test_update_timeout(const TestArgs& args) {
   ctrl.config().grant = Grant::Prompt;
   b.h.run(2000);
   ctrl.drain();
-  b.h.check(b.watch.stray_acks.empty(), "%s: %zu stray acknowledges", test,
-            b.watch.stray_acks.size());
-  b.h.check(ctrl.reads_checked() > 1000 && ctrl.reads_unchecked() == 0,
-            "%s: %llu reads checked, %llu unchecked", test,
-            static_cast<unsigned long long>(ctrl.reads_checked()),
-            static_cast<unsigned long long>(ctrl.reads_unchecked()));
-  check_clean_link(b, test);
-  report_traffic(b, test);
-  b.h.finish();
-  return b.h.errors();
+  return close_update(b, test, 1000);
 }
 
 // ============================================================================
@@ -1369,16 +1419,7 @@ int test_update_denied(const TestArgs& args) {
   b.h.check(b.h.update_timeouts() == static_cast<uint64_t>(kRounds) + 1 ||
                 b.h.update_timeouts() == static_cast<uint64_t>(kRounds),
             "%s: %llu withdrawals", test, static_cast<unsigned long long>(b.h.update_timeouts()));
-  b.h.check(b.watch.stray_acks.empty(), "%s: %zu stray acknowledges", test,
-            b.watch.stray_acks.size());
-  b.h.check(ctrl.reads_checked() > 2000 && ctrl.reads_unchecked() == 0,
-            "%s: %llu reads checked, %llu unchecked", test,
-            static_cast<unsigned long long>(ctrl.reads_checked()),
-            static_cast<unsigned long long>(ctrl.reads_unchecked()));
-  check_clean_link(b, test);
-  report_traffic(b, test);
-  b.h.finish();
-  return b.h.errors();
+  return close_update(b, test, 2000);
 }
 
 // ============================================================================
@@ -2453,6 +2494,1049 @@ int test_probe_then_rdtr(const TestArgs& args) {
   return run_gap_sets(args, {{4, 8, 2, 4}, {1, 4, 5, 8}, {2, 12, 4, 12}}, false, "probe_then_rdtr");
 }
 
+// ============================================================================
+// update_deadline
+// ============================================================================
+// Two controllers that break the bus rules inside a granted tracking window:
+// one keeps issuing reads until the deadline, the other also drops its
+// acknowledge before the swap. Neither window swaps, and the retry, granted by
+// a controller that keeps the rules, swaps the pending shadow in.
+int test_update_deadline(const TestArgs& args) {
+  const char* test = "update_deadline";
+  Bench       b(args);
+  bring_up(b);
+  const int kTimeout = 256, kAck = 4, kBackoff = 300, kBurstReads = 120;
+  set_phyupd_time(b, kBackoff, 16);
+  Controller& ctrl = b.ctrl();
+  start_traffic(b);
+  const uint32_t kOld = 0x100000u;
+  for (uint32_t i = 0; i < 16; ++i) ctrl.write(kOld + 64u * i, ctrl.random_burst());
+  ctrl.drain();
+  b.h.run(200);
+  const int trfc = b.h.timing().trfc, trefi = b.h.timing().trefi;
+
+  // Acknowledge low after the grant while the request is still high
+  int64_t ack_low = -1;
+  b.h.add_monitor([&] {
+    const Request* r = b.watch.requests.empty() ? nullptr : &b.watch.requests.back();
+    if (ack_low < 0 && r && r->granted() && !r->done() && b.h.phyupd_req() &&
+        !b.h.dut().dfi_phyupd_ack) {
+      ack_low = static_cast<int64_t>(b.h.now());
+    }
+  });
+
+  struct Round {
+    int         deadline;
+    int         pulse;
+    const char* what;
+  };
+  const Round rounds[] = {{64, 0, "lanes busy to the default deadline"},
+                          {20, 0, "lanes busy to a deadline of 20"},
+                          {64, 10, "acknowledge dropped before the swap"}};
+  std::array<LaneRestore, kRxLanes> live = b.h.restored(), previous = b.h.restored();
+  int                               number = 0;
+  for (const Round& round : rounds) {
+    set_phyupd(b, kTimeout, round.deadline, kAck);
+
+    // Away from refresh, so that no REF falls in the window
+    b.h.run_until(
+        [&] {
+          int64_t since = b.watch.ctrl_refs.empty() ? 0 : b.now() - b.watch.ctrl_refs.back();
+          return since > trfc + 20 && since < trefi - 400 && !b.h.phyupd_req();
+        },
+        static_cast<uint64_t>(2 * trefi));
+    std::array<LaneRestore, kRxLanes> shadow = live;
+    AfeCodes                          before = b.h.codes(), expect = b.h.codes();
+    std::vector<int>                  lanes;
+    for (int n = 0; n < 2; ++n) {
+      int lane = static_cast<int>((args.seed + 7 * n + 5 * number) % kRxLanes);
+      lanes.push_back(lane);
+      shadow[lane] = open_setting(b, lane, 8, 4);
+      write_shadow(b, lane, shadow[lane]);
+      apply_codes(expect, lane, shadow[lane]);
+    }
+    b.apb().wr(PK_REG_PROTO, 0xFFFFFFFFu);
+    clear_irq(b);
+
+    // Reads queued at the rise run through the grant, one a clock, so a lane
+    // is busy in every clock after it
+    ctrl.config().grant       = Grant::Late;
+    ctrl.config().grant_delay = 2;
+    ctrl.config().ignore_ack  = true;
+    ctrl.config().ack_pulse   = round.pulse;
+    b.watch.on_rise           = [&](const Request&) {
+      for (int i = 0; i < kBurstReads; ++i) ctrl.read(kOld + 64u * static_cast<uint32_t>(i % 16));
+    };
+    ack_low      = -1;
+    size_t index = b.watch.requests.size();
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    bool ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); }, 2000);
+    b.watch.on_rise          = nullptr;
+    ctrl.config().ignore_ack = false;
+    ctrl.config().ack_pulse  = 0;
+    ctrl.config().grant      = Grant::Prompt;
+    if (!b.h.check(ended, "%s: %s: no window requested and ended", test, round.what)) break;
+
+    const Request& r = b.watch.requests[index];
+    int64_t        end = round.pulse > 0 ? ack_low : r.grant + round.deadline;
+    b.h.note("%s: %s: request %lld, grant %lld, acknowledge low %lld, request fell %lld", test,
+             round.what, static_cast<long long>(r.rise), static_cast<long long>(r.grant),
+             static_cast<long long>(ack_low), static_cast<long long>(r.fall));
+    b.h.check(r.type == kTypeTrack && r.granted(), "%s: %s: request type %d granted %d", test,
+              round.what, r.type, r.granted());
+    if (round.pulse > 0) {
+      b.h.check(ack_low == r.grant + round.pulse,
+                "%s: %s: acknowledge low at %lld, expected %lld", test, round.what,
+                static_cast<long long>(ack_low), static_cast<long long>(r.grant + round.pulse));
+    }
+    b.h.check(r.fall == end + 1, "%s: %s: request fell at %lld, expected %lld, the clock after the "
+              "window ended", test, round.what, static_cast<long long>(r.fall),
+              static_cast<long long>(end + 1));
+    b.h.run(kAck + 4);
+    b.h.check(b.h.codes() == before, "%s: %s: AFE codes changed by a window without a swap", test,
+              round.what);
+    uint32_t changed = b.watch.rx_changed(r.rise - 1, b.now());
+    b.h.check(changed == 0, "%s: %s: RX codes of lanes 0x%05x changed in the window", test,
+              round.what, changed);
+    uint32_t irq   = irq_status(b);
+    uint32_t proto = b.apb().rd(PK_REG_PROTO);
+    b.h.check(irq & PK_IRQ_UPD_DEADLINE, "%s: %s: IRQ_STATUS 0x%03x without UPD_DEADLINE", test,
+              round.what, irq);
+    b.h.check((proto & PK_PROTO_CMD_OWNED) && (irq & PK_IRQ_PROTO),
+              "%s: %s: PROTO 0x%x, IRQ_STATUS 0x%03x, expected bit 0 and the PROTO interrupt for "
+              "commands in the window",
+              test, round.what, proto, irq);
+    for (int lane : lanes) check_lane_regs(b, lane, live[lane], &shadow[lane], &previous[lane], test);
+
+    // Retry after the quiet interval and BACKOFF, granted and swapped
+    b.h.expect_swap(expect);
+    bool retried = b.h.run_until(
+        [&] { return b.watch.requests.size() > index + 1 && b.watch.requests[index + 1].done(); },
+        static_cast<uint64_t>(kAck + kBackoff + 600));
+    if (!b.h.check(retried, "%s: %s: no retry after the window", test, round.what)) break;
+    const Request& retry = b.watch.requests[index + 1];
+    int64_t        gap   = retry.rise - r.fall;
+    b.h.note("%s: %s: retry %lld clocks after the fall, granted %lld, fell %lld", test, round.what,
+             static_cast<long long>(gap), static_cast<long long>(retry.grant),
+             static_cast<long long>(retry.fall));
+    b.h.check(gap >= kAck + kBackoff - 1 && gap <= kAck + kBackoff + 2,
+              "%s: %s: retry %lld clocks after the fall, ACK_LATENCY + BACKOFF = %d", test,
+              round.what, static_cast<long long>(gap), kAck + kBackoff);
+    b.h.check(retry.type == kTypeTrack && retry.granted(), "%s: %s: retry type %d granted %d", test,
+              round.what, retry.type, retry.granted());
+    b.h.check(b.h.codes() == expect, "%s: %s: overrides not swapped in by the retry", test,
+              round.what);
+    for (int lane : lanes) check_lane_regs(b, lane, shadow[lane], &shadow[lane], &live[lane], test);
+    previous = live;
+    live     = shadow;
+    ++number;
+  }
+  check_no_verify_hold(b, static_cast<int>(args.seed % kRxLanes), 16, test);
+  b.h.run(3000);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  return close_update(b, test, 1000);
+}
+
+// ============================================================================
+// update_refresh
+// ============================================================================
+// A tracking request meeting a controller REF: the request high before the
+// REF and granted inside its gap, the request asked for inside the gap, and a
+// grant that arrives with the REF, which breaks the bus rules.
+int test_update_refresh(const TestArgs& args) {
+  const char* test = "update_refresh";
+  Bench       b(args);
+  bring_up(b);
+  const int kTimeout = 2000, kAck = 4;
+  set_phyupd(b, kTimeout, 64, kAck);
+  set_phyupd_time(b, 300, 16);
+  Controller&        ctrl = b.ctrl();
+  const SliceTiming& t    = b.h.timing();
+  const int          hold = std::max(2, t.settle + 1 - t.cmd_delay - std::min(t.rl, t.wl));
+  start_traffic(b);
+  b.h.run(300);
+
+  std::array<LaneRestore, kRxLanes> live = b.h.restored();
+  auto override_lanes = [&](int round, AfeCodes& expect) {
+    expect = b.h.codes();
+    for (int n = 0; n < 2; ++n) {
+      int         lane = static_cast<int>((args.seed + 3 * n + 5 * round) % kRxLanes);
+      LaneRestore s    = open_setting(b, lane, 8, 4);
+      write_shadow(b, lane, s);
+      apply_codes(expect, lane, s);
+      live[lane] = s;
+    }
+    b.h.expect_swap(expect);
+  };
+  // The controller's next REF is due in `lead` clocks
+  auto before_ref = [&](int lead) {
+    b.h.run_until(
+        [&] {
+          int64_t last = b.watch.ctrl_refs.empty() ? -1 : b.watch.ctrl_refs.back();
+          return last >= 0 && last + t.trefi - b.now() == lead;
+        },
+        static_cast<uint64_t>(2 * t.trefi));
+  };
+  auto swap_clock = [&](const Request& r) {
+    for (const auto& change : b.watch.changes) {
+      if (change.clock > r.rise && change.clock <= r.fall + 2) return change.clock;
+    }
+    return int64_t(-1);
+  };
+  b.apb().wr(PK_REG_PROTO, 0xFFFFFFFFu);
+  clear_irq(b);
+
+  // Request first, REF with the acknowledge low, grant 20 clocks into the gap
+  {
+    const char* what = "request before the REF";
+    AfeCodes    expect;
+    ctrl.config().grant = Grant::Deny;
+    before_ref(60);
+    size_t index = b.watch.requests.size();
+    size_t refs  = b.watch.ctrl_refs.size();
+    override_lanes(0, expect);
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    b.h.run_until([&] { return b.watch.ctrl_refs.size() > refs; }, 200);
+    int64_t ref = b.watch.ctrl_refs.size() > refs ? b.watch.ctrl_refs[refs] : -1;
+    b.h.run_until([&] { return ref >= 0 && b.now() >= ref + 20; }, 200);
+    ctrl.config().grant = Grant::Prompt;
+    bool ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); }, 400);
+    if (b.h.check(ended && ref >= 0, "%s: %s: no REF or no window", test, what)) {
+      const Request& r    = b.watch.requests[index];
+      int64_t        swap = swap_clock(r);
+      b.h.note("%s: %s: request %lld, REF %lld, grant %lld, AFE change %lld, fall %lld", test,
+               what, static_cast<long long>(r.rise), static_cast<long long>(ref),
+               static_cast<long long>(r.grant), static_cast<long long>(swap),
+               static_cast<long long>(r.fall));
+      b.h.check(r.rise < ref && r.granted() && r.grant > ref && r.grant < ref + t.trfc,
+                "%s: %s: request not high across the REF and granted in its gap", test, what);
+      b.h.check(swap > ref && swap < ref + t.trfc && r.fall == swap + hold - 1,
+                "%s: %s: AFE change at %lld, request fell at %lld, expected a swap inside the gap "
+                "and the fall H = %d clocks after the swap decision",
+                test, what, static_cast<long long>(swap), static_cast<long long>(r.fall), hold);
+      b.h.check(b.h.codes() == expect, "%s: %s: overrides not swapped in", test, what);
+      for (const auto& change : b.watch.changes) {
+        if (change.clock <= ref || change.clock > ref + t.trfc || change.clock == swap) continue;
+        b.h.fail("%s: %s: AFE change at %lld in the gap besides the swap (rx 0x%05x, tx 0x%04x)",
+                 test, what, static_cast<long long>(change.clock), change.rx, change.tx);
+      }
+    }
+    wait_gap_end(b, b.now(), static_cast<uint64_t>(2 * t.trefi));
+  }
+
+  // REF first, the request asked for 20 clocks into the gap
+  {
+    const char* what = "request asked for inside the gap";
+    AfeCodes    expect;
+    ctrl.config().grant = Grant::Prompt;
+    before_ref(1);
+    size_t refs = b.watch.ctrl_refs.size();
+    b.h.run_until([&] { return b.watch.ctrl_refs.size() > refs; }, 20);
+    int64_t ref = b.watch.ctrl_refs.size() > refs ? b.watch.ctrl_refs[refs] : -1;
+    b.h.run_until([&] { return ref >= 0 && b.now() >= ref + 20; }, 200);
+    size_t index = b.watch.requests.size();
+    override_lanes(1, expect);
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    bool ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); },
+        static_cast<uint64_t>(t.trfc + 400));
+    if (b.h.check(ended && ref >= 0, "%s: %s: no REF or no window", test, what)) {
+      const Request& r = b.watch.requests[index];
+      b.h.note("%s: %s: REF %lld, request %lld (%lld clocks after the REF), fall %lld", test, what,
+               static_cast<long long>(ref), static_cast<long long>(r.rise),
+               static_cast<long long>(r.rise - ref), static_cast<long long>(r.fall));
+      b.h.check(r.rise >= ref + t.trfc + 2, "%s: %s: request rose %lld clocks after the REF, "
+                "before tRFC %d + 2", test, what, static_cast<long long>(r.rise - ref), t.trfc);
+      b.h.check(r.granted() && b.h.codes() == expect, "%s: %s: overrides not swapped in", test,
+                what);
+    }
+    wait_gap_end(b, b.now(), static_cast<uint64_t>(2 * t.trefi));
+  }
+
+  // UPDATE_REQ written from 6 clocks before to 6 clocks after a REF. A request
+  // may rise up to 2 clocks after the REF, and any later one waits for the end
+  // of the gap.
+  {
+    const char* what = "request rising next to the REF";
+    int         near = 0, after = 0;
+    for (int offset = -6; offset <= 6; ++offset) {
+      AfeCodes expect;
+      ctrl.config().grant = Grant::Deny;
+      override_lanes(10 + offset, expect);
+      before_ref(offset < 0 ? -offset : 1);
+      size_t refs = b.watch.ctrl_refs.size();
+      if (offset >= 0) {
+        b.h.run_until([&] { return b.watch.ctrl_refs.size() > refs; }, 20);
+        int64_t ref = b.watch.ctrl_refs.size() > refs ? b.watch.ctrl_refs[refs] : -1;
+        b.h.run_until([&] { return ref >= 0 && b.now() >= ref + offset; }, 20);
+      }
+      size_t index = b.watch.requests.size();
+      b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+      b.h.run_until([&] { return b.watch.ctrl_refs.size() > refs; }, 20);
+      int64_t ref = b.watch.ctrl_refs.size() > refs ? b.watch.ctrl_refs[refs] : -1;
+      b.h.run_until([&] { return ref >= 0 && b.now() >= ref + 20; }, 200);
+      ctrl.config().grant = Grant::Prompt;
+      bool ended = b.h.run_until(
+          [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); },
+          static_cast<uint64_t>(t.trfc + 400));
+      if (!b.h.check(ended && ref >= 0, "%s: %s: offset %d, no REF or no window", test, what,
+                     offset)) {
+        break;
+      }
+      const Request& r    = b.watch.requests[index];
+      int64_t        rise = r.rise - ref;
+      int64_t        swap = swap_clock(r);
+      b.h.note("%s: %s: UPDATE_REQ at REF %+d, request at REF %+lld, grant %+lld, swap %+lld", test,
+               what, offset, static_cast<long long>(rise), static_cast<long long>(r.grant - ref),
+               static_cast<long long>(swap - ref));
+      b.h.check(rise <= 2 || rise >= t.trfc + 2,
+                "%s: %s: request rose %lld clocks after the REF, between 3 and tRFC %d + 1", test,
+                what, static_cast<long long>(rise), t.trfc);
+      if (rise >= 0 && rise <= 2) {
+        ++near;
+        b.h.check(r.granted() && r.grant >= ref + 20 && swap > r.grant && swap < ref + t.trfc,
+                  "%s: %s: request of REF %+lld not kept high and swapped inside the gap", test,
+                  what, static_cast<long long>(rise));
+      }
+      after += rise >= t.trfc + 2 ? 1 : 0;
+      b.h.check(r.granted() && b.h.codes() == expect, "%s: %s: offset %d, overrides not swapped in",
+                test, what, offset);
+      wait_gap_end(b, b.now(), static_cast<uint64_t>(2 * t.trefi));
+    }
+    b.h.note("%s: %s: %d requests rose 0 to 2 clocks after the REF, %d after its gap", test, what,
+             near, after);
+    b.h.check(near > 0 && after > 0, "%s: %s: the offsets did not reach both sides of clock REF "
+              "+ 2 (%d and %d)", test, what, near, after);
+  }
+  uint32_t proto = b.apb().rd(PK_REG_PROTO);
+  b.h.check(proto == 0, "%s: PROTO 0x%x with the bus rules kept", test, proto);
+
+  // The acknowledge arrives in the clock of the REF
+  {
+    const char* what = "acknowledge in the clock of the REF";
+    AfeCodes    expect;
+    ctrl.config().grant = Grant::Deny;
+    before_ref(60);
+    size_t index = b.watch.requests.size();
+    size_t refs  = b.watch.ctrl_refs.size();
+    size_t dram  = b.h.dram().refresh_clocks().size();
+    override_lanes(2, expect);
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    b.h.run_until([&] { return b.watch.requests.size() > index; }, 60);
+    ctrl.config().grant = Grant::WithRefresh;
+    bool ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); }, 400);
+    ctrl.config().grant = Grant::Prompt;
+    b.h.run(t.dfi_to_dram() + 4);
+    if (b.h.check(ended && b.watch.ctrl_refs.size() > refs, "%s: %s: no REF or no window", test,
+                  what)) {
+      const Request& r    = b.watch.requests[index];
+      int64_t        ref  = b.watch.ctrl_refs.back();
+      int64_t        swap = swap_clock(r);
+      for (size_t i = refs; i < b.watch.ctrl_refs.size(); ++i) {
+        if (b.watch.ctrl_refs[i] == r.grant) ref = r.grant;
+      }
+      b.h.note("%s: %s: request %lld, REF and grant %lld/%lld, AFE change %lld, fall %lld", test,
+               what, static_cast<long long>(r.rise), static_cast<long long>(ref),
+               static_cast<long long>(r.grant), static_cast<long long>(swap),
+               static_cast<long long>(r.fall));
+      b.h.check(r.granted() && r.grant == ref, "%s: %s: grant at %lld, REF at %lld", test, what,
+                static_cast<long long>(r.grant), static_cast<long long>(ref));
+      b.h.check(swap > r.grant && b.h.codes() == expect, "%s: %s: overrides not swapped in", test,
+                what);
+      b.h.check(b.h.dram().refresh_clocks().size() > dram, "%s: %s: REF not passed to the DRAM",
+                test, what);
+      proto = b.apb().rd(PK_REG_PROTO);
+      uint32_t irq = irq_status(b);
+      b.h.check((proto & PK_PROTO_CMD_OWNED) && (irq & PK_IRQ_PROTO),
+                "%s: %s: PROTO 0x%x, IRQ_STATUS 0x%03x, expected bit 0 and its interrupt", test,
+                what, proto, irq);
+    }
+  }
+  uint32_t irq = irq_status(b);
+  b.h.check(!(irq & (PK_IRQ_UPD_TIMEOUT | PK_IRQ_UPD_DEADLINE | PK_IRQ_ROLLBACK)),
+            "%s: IRQ_STATUS 0x%03x", test, irq);
+  b.h.run(2 * t.trefi);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  return close_update(b, test, 1000);
+}
+
+// ============================================================================
+// update_refresh_verify
+// ============================================================================
+// Trained, tracker on. A window granted inside a gap makes no probe in that
+// gap. A bad override swapped in by a grant that arrives with a REF is not
+// verified in that REF's gap, which broke the bus rules, but in the gap of the
+// controller's next REF, and is rolled back there.
+int test_update_refresh_verify(const TestArgs& args) {
+  const char* test = "update_refresh_verify";
+  Bench       b(args);
+  b.h.reset();
+  b.h.program_timing();
+  b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  if (!train_from_reset(b, test)) return b.h.errors();
+  set_phyupd(b, 2000, 64, 4);
+  set_phyupd_time(b, 300, 16);
+  set_monitor(b, 10, 64, 256, false);
+  Controller&        ctrl = b.ctrl();
+  const SliceTiming& t    = b.h.timing();
+  start_traffic(b);
+  b.h.run(500);
+  auto before_ref = [&](int lead) {
+    b.h.run_until(
+        [&] {
+          int64_t last = b.watch.ctrl_refs.empty() ? -1 : b.watch.ctrl_refs.back();
+          return last >= 0 && last + t.trefi - b.now() == lead && !b.h.phyupd_req();
+        },
+        static_cast<uint64_t>(4 * t.trefi));
+  };
+  b.apb().wr(PK_REG_PROTO, 0xFFFFFFFFu);
+  clear_irq(b);
+
+  // Request high across a REF, granted in its gap: no probe there
+  {
+    const char* what   = "grant inside the gap";
+    const int   lane   = static_cast<int>(args.seed % kRxLanes);
+    AfeCodes    expect = b.h.codes();
+    ctrl.config().grant = Grant::Deny;
+    LaneRestore live    = read_live(b)[lane], s = live;
+    for (int step : {3, -3, 2, -2, 1, -1}) {
+      s       = live;
+      s.upper = live.upper + step;
+      s.lower = live.lower - step;
+      if (lane_open(b, lane, s)) break;
+    }
+    b.h.check(lane_open(b, lane, s), "%s: %s: no open setting next to lane %d's live one", test,
+              what, lane);
+    apply_codes(expect, lane, s);
+
+    // The APB accesses take a few clocks each, so the settings are read first
+    before_ref(60);
+    size_t refs  = b.watch.ctrl_refs.size();
+    size_t index = b.watch.requests.size();
+    write_shadow(b, lane, s);
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    b.h.run_until([&] { return b.watch.ctrl_refs.size() > refs; }, 200);
+    int64_t ref = b.watch.ctrl_refs.size() > refs ? b.watch.ctrl_refs[refs] : -1;
+    b.h.run_until([&] { return ref >= 0 && b.now() >= ref + 20; }, 200);
+    ctrl.config().grant = Grant::Prompt;
+    bool ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests.back().done(); }, 400);
+    b.h.run_until([&] { return ref >= 0 && b.now() > ref + t.trfc + 4; }, 400);
+    if (b.h.check(ended && ref >= 0, "%s: %s: no REF or no window", test, what)) {
+      const Request& r = b.watch.requests[index];
+      int64_t        swap = -1;
+      int            others = 0;
+      for (const auto& change : b.watch.changes) {
+        if (change.clock <= ref || change.clock > ref + t.trfc) continue;
+        if (r.granted() && change.clock > r.grant && change.clock <= r.fall + 2 && swap < 0) {
+          swap = change.clock;
+        } else {
+          ++others;
+        }
+      }
+      size_t rdtr = 0;
+      for (int64_t clock : b.watch.rdtr) rdtr += clock > ref && clock <= ref + t.trfc ? 1 : 0;
+
+      // The gap before, with no request high, shows that the tracker probes
+      int64_t previous = refs > 0 ? b.watch.ctrl_refs[refs - 1] : -1;
+      int     probes   = 0;
+      for (const auto& change : b.watch.changes) {
+        probes += previous >= 0 && change.clock > previous && change.clock <= previous + t.trfc;
+      }
+      b.h.check(probes > 0, "%s: %s: no AFE change in the gap of the REF at %lld, which had no "
+                "request, so the tracker's probes cannot be told apart", test, what,
+                static_cast<long long>(previous));
+      b.h.note("%s: %s: request %lld, REF %lld, grant %lld, swap %lld, fall %lld, %d other AFE "
+               "changes and %zu RDTR in the gap",
+               test, what, static_cast<long long>(r.rise), static_cast<long long>(ref),
+               static_cast<long long>(r.grant), static_cast<long long>(swap),
+               static_cast<long long>(r.fall), others, rdtr);
+      b.h.check(r.rise < ref && r.granted() && r.grant > ref && swap > ref,
+                "%s: %s: request not high across the REF and swapped in its gap", test, what);
+      b.h.check(others == 0, "%s: %s: %d AFE changes in the gap besides the swap", test, what,
+                others);
+      b.h.check(lane_codes_equal(b.h.codes(), expect, lane, false),
+                "%s: %s: lane %d override not swapped in", test, what, lane);
+    }
+    wait_gap_end(b, b.now(), static_cast<uint64_t>(2 * t.trefi));
+    wait_gap_end(b, b.now(), static_cast<uint64_t>(2 * t.trefi));
+  }
+
+  // A bad override swapped in by a grant in the clock of a REF
+  {
+    const char* what = "grant with the REF";
+    const int   lane = static_cast<int>((args.seed + 7) % kDqLanes);
+    ctrl.config().traffic = false;
+    ctrl.drain();
+    ctrl.config().grant = Grant::Deny;
+    LaneRestore old     = read_live(b)[lane];
+    LaneRestore bad     = old;
+    bad.upper           = std::min(127, old.upper + 32);
+    b.h.check(!lane_open(b, lane, bad), "%s: lane %d upper %d inside the eye", test, lane,
+              bad.upper);
+    before_ref(60);
+    AfeCodes before = b.h.codes();
+    size_t   refs   = b.watch.ctrl_refs.size();
+    size_t   index  = b.watch.requests.size();
+    write_shadow(b, lane, bad);
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+    b.h.run_until([&] { return b.watch.requests.size() > index; }, 60);
+    ctrl.config().grant = Grant::WithRefresh;
+    bool ended = b.h.run_until(
+        [&] { return b.watch.requests.size() > index && b.watch.requests.back().done(); }, 400);
+    ctrl.config().grant = Grant::Prompt;
+    if (!b.h.check(ended && b.watch.ctrl_refs.size() > refs, "%s: %s: no window", test, what)) {
+      return b.h.errors();
+    }
+    const Request& r     = b.watch.requests[index];
+    int64_t        first = b.watch.ctrl_refs[refs];
+    b.h.check(r.granted() && r.grant == first && b.h.codes().upper[lane] == bad.upper,
+              "%s: %s: grant %lld, REF %lld, lane %d upper %d, expected the grant with the REF "
+              "and %d swapped in",
+              test, what, static_cast<long long>(r.grant), static_cast<long long>(first), lane,
+              b.h.codes().upper[lane], bad.upper);
+
+    // Rolled back in the gap of the next REF, not in this one
+    size_t  next_index = refs + 1;
+    bool    next_gap   = b.h.run_until(
+        [&] {
+          return b.watch.ctrl_refs.size() > next_index &&
+                 b.now() > b.watch.ctrl_refs[next_index] + t.trfc + 16;
+        },
+        static_cast<uint64_t>(3 * t.trefi));
+    int64_t second = next_gap ? b.watch.ctrl_refs[next_index] : -1;
+    int64_t back   = -1;
+    for (const auto& change : b.watch.changes) {
+      if (change.clock > r.fall && ((change.rx >> lane) & 1u)) {
+        back = change.clock;
+        break;
+      }
+    }
+    b.h.note("%s: %s: REF and grant %lld, swap before %lld, next REF %lld, lane %d changed at %lld",
+             test, what, static_cast<long long>(first), static_cast<long long>(r.fall),
+             static_cast<long long>(second), lane, static_cast<long long>(back));
+    b.h.check(second >= 0 && back > second && back <= second + t.trfc,
+              "%s: %s: lane %d rolled back at %lld, expected inside the gap of the REF at %lld and "
+              "not in the gap of the REF at %lld",
+              test, what, lane, static_cast<long long>(back), static_cast<long long>(second),
+              static_cast<long long>(first));
+    b.h.check(lane_codes_equal(b.h.codes(), before, lane, false),
+              "%s: %s: lane %d AFE codes after the rollback are not the pre-swap codes", test, what,
+              lane);
+    check_lane_regs(b, lane, old, &old, &old, test);
+    for (const auto& other : b.watch.requests) {
+      if (other.type != kTypeTrack || other.rise < r.fall || other.rise >= second + t.trfc) continue;
+      b.h.fail("%s: %s: tracking request at %lld, before the verifying gap ended at %lld", test,
+               what, static_cast<long long>(other.rise), static_cast<long long>(second + t.trfc));
+    }
+    uint32_t irq   = irq_status(b);
+    uint32_t proto = b.apb().rd(PK_REG_PROTO);
+    b.h.check(irq & PK_IRQ_ROLLBACK, "%s: %s: no ROLLBACK interrupt (0x%03x)", test, what, irq);
+    b.h.check(proto & PK_PROTO_CMD_OWNED, "%s: %s: PROTO 0x%x without bit 0", test, what, proto);
+  }
+  start_traffic(b);
+  b.h.run(4000);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  return close_update(b, test, 1000);
+}
+
+// ============================================================================
+// bad_override_alarm
+// ============================================================================
+// An upper threshold far outside the eye is swapped in by an override, and its
+// errors raise a lane alarm. The controller denies the retrain request, and
+// the first refresh gap after the swap still verifies it and rolls the lane
+// back. The alarm then clears as the errors leave the window. Trained first,
+// because the verify is sized from the trained eye edges.
+int test_bad_override_alarm(const TestArgs& args) {
+  const char* test = "bad_override_alarm";
+  Bench       b(args);
+  b.h.reset();
+  b.h.program_timing();
+  b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  if (!train_from_reset(b, test)) return b.h.errors();
+  const int kTimeout = 4000, kBackoff = 1024, kAck = 4, kLog2 = 8;
+  set_phyupd(b, kTimeout, 64, kAck);
+  set_phyupd_time(b, kBackoff, 16);
+  set_monitor(b, kLog2, 8, 0xFFFF);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  b.h.run(500);
+  const int     trfc = b.h.timing().trfc, trefi = b.h.timing().trefi;
+  const int     lane   = static_cast<int>(args.seed % kDqLanes);
+  const int64_t bucket = int64_t(1) << kLog2;
+  const int64_t window = 16 * bucket;
+
+  // Override, away from refresh
+  b.h.run_until(
+      [&] {
+        int64_t since = b.watch.ctrl_refs.empty() ? 0 : b.now() - b.watch.ctrl_refs.back();
+        return since > trfc + 40 && since < trefi - 300 && !b.h.phyupd_req();
+      },
+      static_cast<uint64_t>(4 * trefi));
+  LaneRestore old = read_live(b)[lane];
+  LaneRestore bad = old;
+  bad.upper       = std::min(127, old.upper + 32);
+  if (!b.h.check(!lane_open(b, lane, bad), "%s: lane %d upper threshold %d still inside the eye",
+                 test, lane, bad.upper)) {
+    return b.h.errors();
+  }
+  clear_irq(b);
+  AfeCodes before = b.h.codes(), expect = b.h.codes();
+  apply_codes(expect, lane, bad);
+  write_shadow(b, lane, bad);
+  size_t index = b.watch.requests.size();
+  b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+  bool swapped = b.h.run_until(
+      [&] {
+        return b.watch.requests.size() > index && b.watch.requests.back().done() &&
+               lane_codes_equal(b.h.codes(), expect, lane, false);
+      },
+      3000);
+  ctrl.config().grant = Grant::Deny;
+  if (!b.h.check(swapped, "%s: override of lane %d not swapped in", test, lane)) return b.h.errors();
+  int64_t swap = b.now();
+
+  // Alarm and a denied retrain request before the gap
+  const Request* retrain = wait_rise(b, kTypeRetrain, swap, 1500);
+  if (!b.h.check(retrain != nullptr, "%s: no retrain request after the bad swap", test)) {
+    return b.h.errors();
+  }
+  uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+  b.h.check(alarms & (1u << lane), "%s: ALARMS 0x%05x without lane %d", test, alarms, lane);
+  b.h.check(irq_status(b) & PK_IRQ_ALARM, "%s: no ALARM interrupt", test);
+
+  // Rolled back inside the first gap after the swap, with the request high
+  wait_gap_end(b, swap, static_cast<uint64_t>(2 * trefi));
+  int64_t ref = ref_after(b, swap);
+  b.h.run(16);
+  int64_t back = -1;
+  for (const auto& change : b.watch.changes) {
+    if (change.clock > swap && ((change.rx >> lane) & 1u)) {
+      back = change.clock;
+      break;
+    }
+  }
+  b.h.note("%s: lane %d upper %d swapped in by %lld, retrain request %lld, gap from %lld, lane "
+           "changed at %lld",
+           test, lane, bad.upper, static_cast<long long>(swap),
+           static_cast<long long>(retrain->rise), static_cast<long long>(ref),
+           static_cast<long long>(back));
+  b.h.check(retrain->rise < ref && !retrain->granted() && (!retrain->done() || retrain->fall > back),
+            "%s: retrain request %lld to %lld not pending through the gap of %lld", test,
+            static_cast<long long>(retrain->rise), static_cast<long long>(retrain->fall),
+            static_cast<long long>(ref));
+  b.h.check(ref >= 0 && back > ref && back <= ref + trfc,
+            "%s: lane %d not rolled back inside the gap %lld to %lld (first change %lld)", test, lane,
+            static_cast<long long>(ref), static_cast<long long>(ref + trfc),
+            static_cast<long long>(back));
+  b.h.check(lane_codes_equal(b.h.codes(), before, lane, false),
+            "%s: lane %d AFE codes after the rollback are not the pre-swap codes", test, lane);
+  check_lane_regs(b, lane, old, &old, &old, test);
+  uint32_t irq = irq_status(b);
+  b.h.check(irq & PK_IRQ_ROLLBACK, "%s: no ROLLBACK interrupt (0x%03x)", test, irq);
+  b.h.check(retrain_state(b) == 1, "%s: retrain state %d, requested and not granted is 1", test,
+            retrain_state(b));
+
+  // The alarm clears once the errors have left the window
+  b.h.run(200);
+  uint32_t illegal  = b.apb().lane_rd(lane, PK_LN_ILLEGAL);
+  int64_t  clear_at = -1;
+  while (b.now() < back + 3 * window) {
+    b.h.run(static_cast<uint64_t>(bucket / 2));
+    if (!(b.apb().rd(PK_REG_ALARMS) & (1u << lane))) {
+      clear_at = b.now();
+      break;
+    }
+  }
+  b.h.note("%s: lane %d ILLEGAL %u, alarm clear by %lld, %lld clocks after the rollback (window "
+           "%lld)",
+           test, lane, illegal, static_cast<long long>(clear_at),
+           static_cast<long long>(clear_at - back), static_cast<long long>(window));
+  b.h.check(clear_at >= 0 && clear_at - back <= window + 2 * bucket,
+            "%s: lane %d alarm not clear within 16 buckets of the rollback", test, lane);
+  uint32_t later = b.apb().lane_rd(lane, PK_LN_ILLEGAL);
+  b.h.check(later == illegal, "%s: lane %d ILLEGAL rose from %u to %u after the rollback", test,
+            lane, illegal, later);
+  b.h.check(b.h.codes().upper[lane] == before.upper[lane],
+            "%s: lane %d upper threshold %d, the rejected value swapped in again", test, lane,
+            b.h.codes().upper[lane]);
+
+  // The retrain is granted at last
+  ctrl.config().grant = Grant::Prompt;
+  bool granted = b.h.run_until(
+      [&] {
+        const Request* r = b.watch.last(kTypeRetrain);
+        return r && r->granted();
+      },
+      static_cast<uint64_t>(kTimeout + kBackoff + 400));
+  if (b.h.check(granted, "%s: retrain request not raised again and granted", test)) {
+    finish_retrain(b, test);
+    b.h.check(irq_status(b) & PK_IRQ_TRAIN_DONE, "%s: no TRAIN_DONE after the retrain", test);
+  }
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// both_eyes_closed
+// ============================================================================
+// One DQ lane with both eyes closed through training, tracker on. The lane is
+// reported dead, keeps its settings, feeds no alarm, and the other lanes carry
+// traffic for the full soak. A healthy lane still gets a retrain.
+constexpr uint64_t kClosedSoak = 500000;
+
+int test_both_eyes_closed(const TestArgs& args) {
+  const char* test = "both_eyes_closed";
+  Bench       b(args);
+  const int   dead = 1 + static_cast<int>((args.seed * 5) % 14);
+  b.h.channel().set_closed(dead, true);
+  b.h.reset();
+  b.h.program_timing();
+  b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  if (!train_from_reset(b, test)) return b.h.errors();
+  b.h.check(b.apb().rd(PK_REG_TRACK) & 1u, "%s: TRACK.ENABLE clear", test);
+
+  // Reported dead at the read gate
+  uint32_t dead_mask = b.apb().rd(PK_REG_LANE_DEAD);
+  uint32_t pass_mask = b.apb().rd(PK_REG_LANE_PASS);
+  uint32_t stat      = b.apb().lane_rd(dead, PK_LN_LANE_STAT);
+  uint32_t irq       = irq_status(b);
+  b.h.note("%s: lane %d closed, LANE_DEAD 0x%05x, LANE_PASS 0x%05x, LANE_STAT 0x%x (step %u)", test,
+           dead, dead_mask, pass_mask, stat, PK_LN_STAT_STEP(stat));
+  if (!b.h.check(dead_mask == (1u << dead), "%s: LANE_DEAD 0x%05x, expected 0x%05x", test,
+                 dead_mask, 1u << dead)) {
+    return b.h.errors();
+  }
+  b.h.check(pass_mask == (kAllRx & ~(1u << dead)), "%s: LANE_PASS 0x%05x, expected 0x%05x", test,
+            pass_mask, kAllRx & ~(1u << dead));
+  b.h.check((stat & PK_LN_STAT_DEAD) && !(stat & PK_LN_STAT_PASS) && PK_LN_STAT_STEP(stat) == 3,
+            "%s: LANE_STAT 0x%x, expected dead, not passed, failing step 3", test, stat);
+  b.h.check(irq & PK_IRQ_DEAD_LANE, "%s: IRQ_STATUS 0x%03x without DEAD_LANE", test, irq);
+
+  // Masked from tracking: the lane's codes never move in the soak
+  b.h.set_eye_mask(1u << dead);
+  b.inject.ignore_lanes = 1u << dead;
+  b.ref.set_dead(1u << dead);
+  set_monitor(b, 10, 64, 256);
+  clear_irq(b);
+  const AfeCodes frozen   = b.h.codes();
+  const uint32_t live_rx  = b.apb().lane_rd(dead, PK_LN_LIVE_RX);
+  const uint32_t live_tx  = b.apb().lane_rd(dead, PK_LN_LIVE_TX);
+  bool           watching = true;
+  int64_t        moved    = -1;
+  b.h.add_monitor([&] {
+    if (!watching || moved >= 0) return;
+    const AfeCodes& now = b.h.codes();
+    if (!now.rx_equal(frozen, dead) || !now.tx_equal(frozen, dead)) {
+      moved = static_cast<int64_t>(b.h.now());
+    }
+  });
+
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  int64_t start         = b.now();
+  for (uint64_t run = 0; run < kClosedSoak; run += 10000) {
+    b.h.run(10000);
+    uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+    b.h.check(alarms == 0, "%s: ALARMS 0x%05x at clock %lld with only the dead lane failing", test,
+              alarms, static_cast<long long>(b.now()));
+  }
+  watching = false;
+
+  uint32_t illegal = b.apb().lane_rd(dead, PK_LN_ILLEGAL);
+  uint32_t window  = b.apb().lane_rd(dead, PK_LN_WINDOW) & 0xFFFFu;
+  uint32_t slice   = b.apb().rd(PK_REG_SLICE_WINDOW) & 0xFFFFu;
+  int      group   = dead / kGroupDq;
+  int      probed  = 0;
+  for (const auto& change : b.watch.changes) probed += change.clock > start ? 1 : 0;
+  uint32_t crc_rd[kGroups] = {b.apb().rd(PK_REG_CRC_RD0), b.apb().rd(PK_REG_CRC_RD1)};
+  uint32_t crc_wr[kGroups] = {b.apb().rd(PK_REG_CRC_WR0), b.apb().rd(PK_REG_CRC_WR1)};
+  irq                      = irq_status(b);
+  b.h.note("%s: %llu clocks of traffic, %llu reads compared on the other lanes, dead lane ILLEGAL "
+           "%u, WINDOW %u, SLICE_WINDOW %u, CRC_RD %u/%u, CRC_WR %u/%u, %d tracking requests, %d "
+           "clocks with a tracker change on the other lanes",
+           test, static_cast<unsigned long long>(kClosedSoak),
+           static_cast<unsigned long long>(b.inject.reads_compared), illegal, window, slice,
+           crc_rd[0], crc_rd[1], crc_wr[0], crc_wr[1], b.watch.count(kTypeTrack, start), probed);
+  b.h.check(probed > 0, "%s: the tracker changed no AFE code in the soak", test);
+  b.h.check(moved < 0, "%s: dead lane %d AFE codes changed at clock %lld", test, dead,
+            static_cast<long long>(moved));
+  b.h.check(b.apb().lane_rd(dead, PK_LN_LIVE_RX) == live_rx &&
+                b.apb().lane_rd(dead, PK_LN_LIVE_TX) == live_tx,
+            "%s: dead lane %d live settings changed", test, dead);
+  uint32_t flags = b.apb().rd(PK_REG_LANE_CLAMP) | b.apb().rd(PK_REG_LANE_LIMIT);
+  b.h.check(!((flags >> dead) & 1u), "%s: dead lane %d has a tracker clamp or limit flag", test,
+            dead);
+  b.h.check(illegal > 1000 && window >= 64, "%s: dead lane errors not counted (ILLEGAL %u, WINDOW "
+            "%u)", test, illegal, window);
+  b.h.check(slice == 0, "%s: SLICE_WINDOW %u, expected 0 with only the dead lane failing", test,
+            slice);
+  b.h.check(crc_rd[group] > 0 && crc_rd[1 - group] == 0 && crc_wr[1 - group] == 0,
+            "%s: CRC counters %u/%u read and %u/%u write, expected failures in group %d only", test,
+            crc_rd[0], crc_rd[1], crc_wr[0], crc_wr[1], group);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    if (lane == dead) continue;
+    uint32_t count = b.apb().lane_rd(lane, PK_LN_ILLEGAL);
+    b.h.check(count == 0, "%s: lane %d ILLEGAL %u, expected 0", test, lane, count);
+  }
+  b.h.check(b.inject.reads_compared > 50000, "%s: %llu reads compared, expected more than 50000",
+            test, static_cast<unsigned long long>(b.inject.reads_compared));
+  b.h.check(!(irq & (PK_IRQ_ALARM | PK_IRQ_ESCALATION)), "%s: IRQ_STATUS 0x%03x", test, irq);
+  b.h.check(retrain_state(b) == 0, "%s: retrain state %d", test, retrain_state(b));
+  check_no_request(b, kTypeRetrain, start, test, "with only the dead lane failing");
+
+  // A healthy lane of the other byte group
+  int     healthy  = dead < kGroupDq ? 12 : 3;
+  int64_t crossing = cross_alarm(b, {healthy}, test);
+  if (crossing >= 0 && measure_retrain(b, crossing, test, "healthy lane") >= 0) {
+    finish_retrain(b, test);
+    uint32_t after = b.apb().rd(PK_REG_LANE_DEAD);
+    b.h.check(after == (1u << dead), "%s: LANE_DEAD 0x%05x after the retrain", test, after);
+  }
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// Minimal build
+// ============================================================================
+// These tests run on the build without the eye scanner and the drift tracker.
+// TRACK.ENABLE keeps its reset value, which that build treats as clear.
+
+// AFE changes after a clock, and commands the slice issued on its own
+bool quiet_since(Bench& b, int64_t from, const char* test, const char* when) {
+  bool quiet = true;
+  for (const auto& change : b.watch.changes) {
+    if (change.clock <= from) continue;
+    b.h.fail("%s: AFE codes changed at %lld %s (rx 0x%05x, tx 0x%04x)", test,
+             static_cast<long long>(change.clock), when, change.rx, change.tx);
+    quiet = false;
+    break;
+  }
+  for (int64_t clock : b.watch.rdtr) {
+    if (clock <= from) continue;
+    b.h.fail("%s: RDTR on the DRAM port at %lld %s", test, static_cast<long long>(clock), when);
+    quiet = false;
+    break;
+  }
+  return quiet;
+}
+
+void check_no_tracker_flags(Bench& b, const char* test) {
+  uint32_t clamp = b.apb().rd(PK_REG_LANE_CLAMP), limit = b.apb().rd(PK_REG_LANE_LIMIT);
+  b.h.check(clamp == 0 && limit == 0, "%s: LANE_CLAMP 0x%05x, LANE_LIMIT 0x%05x, expected 0", test,
+            clamp, limit);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t stat = b.apb().lane_rd(lane, PK_LN_LANE_STAT);
+    b.h.check(!(stat & (PK_LN_STAT_CLAMP | PK_LN_STAT_LIMIT)),
+              "%s: lane %d LANE_STAT 0x%x with a tracker bit", test, lane, stat);
+  }
+  uint32_t irq = irq_status(b);
+  b.h.check(!(irq & (PK_IRQ_CLAMP | PK_IRQ_LIMIT | PK_IRQ_ROLLBACK | PK_IRQ_EYE_DONE)),
+            "%s: IRQ_STATUS 0x%03x with a tracker or eye-scan interrupt", test, irq);
+}
+
+// Training from reset, every lane within the training target of its centre
+int test_train_min(const TestArgs& args) {
+  const char* test = "train_min";
+  Bench       b(args);
+  b.h.reset();
+  b.h.program_timing();
+  b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  if (!train_from_reset(b, test)) return b.h.errors();
+  uint32_t pass = b.apb().rd(PK_REG_LANE_PASS), dead = b.apb().rd(PK_REG_LANE_DEAD);
+  b.h.note("%s: TRAIN_CLOCKS %u, LANE_PASS 0x%05x, LANE_DEAD 0x%05x", test,
+           b.apb().rd(PK_REG_TRAIN_CLOCKS), pass, dead);
+  b.h.check(pass == kAllRx && dead == 0, "%s: LANE_PASS 0x%05x LANE_DEAD 0x%05x, expected every "
+            "lane passed", test, pass, dead);
+  b.h.check(irq_status(b) & PK_IRQ_TRAIN_DONE, "%s: no TRAIN_DONE", test);
+
+  const SliceTiming& t     = b.h.timing();
+  const int          gate  = b.h.restored_gate();
+  std::array<LaneRestore, kRxLanes> live = read_live(b);
+  double worst_phase = 0, worst_code = 0;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    Channel& ch    = b.h.channel();
+    double   read  = live[lane].read_phase - ch.read_phase_centre(lane, t.rl, gate);
+    double   upper = live[lane].upper - ch.upper_centre(lane);
+    double   lower = live[lane].lower - ch.lower_centre(lane);
+    double   write = lane < kTxLanes ? live[lane].write_phase - ch.write_phase_centre(lane) : 0.0;
+    worst_phase    = std::max({worst_phase, std::fabs(read), std::fabs(write)});
+    worst_code     = std::max({worst_code, std::fabs(upper), std::fabs(lower)});
+    b.h.check(std::fabs(read) <= 2.0 && std::fabs(write) <= 2.0,
+              "%s: lane %d read phase %+.1f and write phase %+.1f steps from the centre, at most 2",
+              test, lane, read, write);
+    b.h.check(std::fabs(upper) <= 2.0 && std::fabs(lower) <= 2.0,
+              "%s: lane %d thresholds %+.1f and %+.1f codes from the centre, at most 2", test, lane,
+              upper, lower);
+  }
+  b.h.note("%s: gate %d, largest phase error %.1f steps, largest threshold error %.1f codes", test,
+           gate, worst_phase, worst_code);
+
+  int64_t trained = b.now();
+  start_traffic(b);
+  b.h.run(20000);
+  b.ctrl().config().traffic = false;
+  b.ctrl().drain();
+  b.h.check(b.watch.count(kTypeTrack, trained) == 0, "%s: tracking request after training", test);
+  quiet_since(b, trained, test, "after training");
+  check_no_tracker_flags(b, test);
+  return close_update(b, test, 2000);
+}
+
+// Random traffic with refresh: no request, no probe, no AFE change
+int test_traffic_min(const TestArgs& args) {
+  const char* test = "traffic_min";
+  Bench       b(args);
+  bring_up(b, true);
+  b.h.check(b.apb().rd(PK_REG_TRACK) & 1u, "%s: TRACK.ENABLE not at its reset value 1", test);
+  clear_irq(b);
+  int64_t from = b.now();
+  start_traffic(b);
+  b.h.run(50000);
+  b.ctrl().config().traffic = false;
+  b.ctrl().drain();
+  b.h.note("%s: %zu requests, %zu AFE changes, %zu RDTR since the restore", test,
+           b.watch.requests.size(), b.watch.changes.size(), b.watch.rdtr.size());
+  b.h.check(b.watch.requests.empty(), "%s: %zu PHY-update requests", test, b.watch.requests.size());
+  quiet_since(b, from, test, "under traffic");
+  check_no_tracker_flags(b, test);
+  uint32_t irq = irq_status(b), proto = b.apb().rd(PK_REG_PROTO);
+  b.h.check(irq == 0 && proto == 0, "%s: IRQ_STATUS 0x%03x, PROTO 0x%x, expected 0", test, irq,
+            proto);
+  return close_update(b, test, 10000);
+}
+
+// Overrides swapped in by UPDATE_REQ, as update_cost
+int test_update_min(const TestArgs& args) { return run_update_cost(args, 8, 100, "update_min"); }
+
+// Registers and requests of the absent units
+int test_absent_units_min(const TestArgs& args) {
+  const char* test = "absent_units_min";
+  Bench       b(args);
+  bring_up(b, true);
+  Controller& ctrl = b.ctrl();
+  Apb&        apb  = b.apb();
+  clear_irq(b);
+  start_traffic(b);
+  const int64_t from  = b.now();
+  const int     trefi = b.h.timing().trefi;
+
+  // Eye scanner: configuration kept, start and abort ignored, RAM reads zero
+  const uint32_t eye_cfg = (5u << 12) | (1u << 8) | 3u;
+  apb.wr(PK_REG_EYE_CFG, eye_cfg);
+  uint32_t value = apb.rd(PK_REG_EYE_CFG);
+  b.h.check(value == eye_cfg, "%s: EYE_CFG 0x%x, written 0x%x", test, value, eye_cfg);
+  apb.wr(PK_REG_CTRL, PK_CTRL_EYE_START);
+  for (int n = 0; n < 8; ++n) {
+    b.h.run(500);
+    uint32_t status = apb.rd(PK_REG_STATUS);
+    b.h.check(!(status & PK_STATUS_EYE_BUSY), "%s: STATUS 0x%x with EYE_BUSY", test, status);
+  }
+  apb.wr(PK_REG_CTRL, PK_CTRL_EYE_ABORT);
+  b.h.run(200);
+  value = apb.rd(PK_REG_EYE_STATUS);
+  b.h.check(value == 0, "%s: EYE_STATUS 0x%x, expected 0", test, value);
+  b.h.check(b.watch.count(2) == 0, "%s: eye-scan request raised", test);
+
+  std::vector<uint16_t> words = {PK_EYE_RAM_BASE, PK_EYE_RAM_BASE + 4,
+                                 static_cast<uint16_t>(PK_EYE_RAM_BASE + 4 * (PK_EYE_RAM_WORDS - 1))};
+  for (int n = 0; n < 8; ++n) {
+    words.push_back(static_cast<uint16_t>(PK_EYE_RAM_BASE + 4 * (b.rng() % PK_EYE_RAM_WORDS)));
+  }
+  for (uint16_t addr : words) {
+    bool error = false;
+    apb.write(addr, 0xFFFFFFFFu, &error);
+    b.h.check(!error, "%s: write of the RAM window at 0x%04x completed with pslverr", test, addr);
+    error = false;
+    value = apb.read(addr, &error);
+    b.h.check(!error && value == 0, "%s: RAM window at 0x%04x reads 0x%08x (pslverr %d), expected "
+              "0 without error", test, addr, value, error);
+  }
+
+  // Tracker registers kept, and TRACK.ENABLE acts as clear
+  const uint32_t track = PK_TRACK(1, 3, 5, 3, 40);
+  apb.wr(PK_REG_TRACK, track);
+  apb.wr(PK_REG_VERIFY, 7);
+  uint32_t track_rd = apb.rd(PK_REG_TRACK), verify_rd = apb.rd(PK_REG_VERIFY);
+  b.h.check(track_rd == track && verify_rd == 7, "%s: TRACK 0x%x VERIFY %u, written 0x%x and 7",
+            test, track_rd, verify_rd, track);
+  const int   lane = static_cast<int>(args.seed % kDqLanes);
+  LaneRestore old  = b.h.restored()[lane];
+  LaneRestore next = open_setting(b, lane, 8, 4);
+  write_shadow(b, lane, next);
+  b.h.run(static_cast<uint64_t>(3 * trefi));
+  b.h.check(b.watch.count(kTypeTrack) == 0,
+            "%s: tracking request for an override without UPDATE_REQ, TRACK.ENABLE acts as clear",
+            test);
+  check_lane_regs(b, lane, old, &next, &old, test);
+  quiet_since(b, from, test, "before any update");
+
+  // A bad swap is neither verified nor rolled back
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  LaneRestore bad = old;
+  bad.upper       = std::min(127, old.upper + 32);
+  b.h.check(!lane_open(b, lane, bad), "%s: lane %d upper %d inside the eye", test, lane, bad.upper);
+  AfeCodes expect = b.h.codes();
+  apply_codes(expect, lane, bad);
+  write_shadow(b, lane, bad);
+  b.h.expect_swap(expect);
+  size_t index = b.watch.requests.size();
+  apb.wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+  bool swapped = b.h.run_until(
+      [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); }, 3000);
+  if (b.h.check(swapped, "%s: UPDATE_REQ not served", test)) {
+    const Request& r    = b.watch.requests[index];
+    int64_t        swap = r.fall;
+    b.h.check(r.type == kTypeTrack && r.granted() && b.h.codes() == expect,
+              "%s: window type %d granted %d, override swapped in %d", test, r.type, r.granted(),
+              b.h.codes() == expect);
+    b.h.run(static_cast<uint64_t>(4 * trefi));
+    size_t refs = 0;
+    for (int64_t ref : b.watch.ctrl_refs) refs += ref > swap ? 1 : 0;
+    b.h.note("%s: bad upper threshold %d on lane %d swapped in at %lld, %zu refresh gaps since",
+             test, bad.upper, lane, static_cast<long long>(swap), refs);
+    b.h.check(refs >= 3, "%s: %zu refresh gaps after the swap", test, refs);
+    b.h.check(b.h.codes() == expect, "%s: lane %d codes changed after the swap", test, lane);
+    check_lane_regs(b, lane, bad, &bad, &old, test);
+    quiet_since(b, swap, test, "after the bad swap");
+  }
+
+  // Back to the old value, then two swaps in a row
+  expect = b.h.codes();
+  apply_codes(expect, lane, old);
+  write_shadow(b, lane, old);
+  b.h.expect_swap(expect);
+  index = b.watch.requests.size();
+  apb.wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
+  swapped = b.h.run_until(
+      [&] { return b.watch.requests.size() > index && b.watch.requests[index].done(); }, 3000);
+  b.h.check(swapped && b.h.codes() == expect, "%s: old value not swapped back in", test);
+  set_phyupd_time(b, 1024, 16);
+  check_no_verify_hold(b, (lane + 5) % kRxLanes, 16, test);
+  start_traffic(b);
+  b.h.run(10000);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  b.h.check(b.watch.count(2) == 0, "%s: eye-scan request raised", test);
+  check_no_tracker_flags(b, test);
+  return close_update(b, test, 1000);
+}
+
 }  // namespace
 
 const std::vector<TestInfo>& upd_tests() {
@@ -2475,6 +3559,17 @@ const std::vector<TestInfo>& upd_tests() {
       {"probe_in_delay", test_probe_in_delay, false},
       {"gap_last_restore", test_gap_last_restore, false},
       {"probe_then_rdtr", test_probe_then_rdtr, false},
+      {"update_deadline", test_update_deadline, true},
+      {"update_refresh", test_update_refresh, true},
+      {"update_refresh_verify", test_update_refresh_verify, true},
+      {"bad_override_alarm", test_bad_override_alarm, false},
+      {"both_eyes_closed", test_both_eyes_closed, false},
+      {"train_min", test_train_min, false},
+      {"traffic_min", test_traffic_min, false},
+      {"update_min", test_update_min, false},
+      {"monitor_exact_min", test_monitor_exact, false},
+      {"alarm_retrain_min", test_alarm_retrain, false},
+      {"absent_units_min", test_absent_units_min, false},
   };
   return list;
 }

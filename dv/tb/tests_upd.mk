@@ -19,4 +19,15 @@ DV_TESTS_UPD := \
   retrain_drain.1 \
   probe_in_delay.1 \
   gap_last_restore.1 \
-  probe_then_rdtr.1
+  probe_then_rdtr.1 \
+  update_deadline.1 \
+  update_refresh.1 \
+  update_refresh_verify.1 \
+  bad_override_alarm.1 \
+  both_eyes_closed.1 \
+  train_min.1 \
+  traffic_min.1 \
+  update_min.1 \
+  monitor_exact_min.1 \
+  alarm_retrain_min.1 \
+  absent_units_min.1
