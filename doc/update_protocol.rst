@@ -175,6 +175,10 @@ swap measures the live centre of every setting and rolls back each lane that
 got worse (interface specification, section 5.3). The verify is due until
 that gap ends, and no tracking request is raised before. A retrain, eye scan
 or restore load clears it, because previous then holds the new trained value.
+Only a gap that starts with ``seq_gap_start`` counts. A REF that the
+controller issues while the slice owns the bus, such as one in the clock of
+its acknowledge, holds the controller off for tRFC but opens no gap for the
+tracker, so it neither verifies the swap nor ends its verify.
 
 Without this rule a software override written after a swap can raise a second
 request before the gap. The second swap then overwrites previous, and a
@@ -356,7 +360,9 @@ periodic REF (one REF at any clock of a retrain stands for them), dead lanes,
 the monitor's windows (an alarm is a level set and cleared at any clock), and
 the tracker's dither steps (a shadow write at any clock stands for them). The
 handshake model has one engine burst per gap, and the pipeline model has no
-timeouts, retrain or escalation.
+timeouts, retrain or escalation. A controller that breaks H5 issues no REF in
+either model. That case is covered by the ``update_refresh`` test, and its
+rule (section 4.2) opens no gap, so it adds no state that the models check.
 
 8 Counterexamples and Tests
 ===========================

@@ -32,6 +32,7 @@ module pk_aln_gate (
   localparam integer SUM_W = 8;
 
   localparam [SLOT_W-1:0] SLOT_ONE = {{(SLOT_W - 1) {1'b0}}, 1'b1};
+  localparam [GW-1:0] GATE_ONE = {{(GW - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
   // Insertion depths
@@ -39,7 +40,7 @@ module pk_aln_gate (
   // Taken from the settings one clock before use. The command delay of at
   // least one clock hides this, so a changed gate applies to every command
   // issued after it. A depth below one clock is served at one clock.
-  reg  [SLOT_W-1:0] rd_slot_q;
+  reg  [    GW-1:0] rd_slot_q;
   reg  [SLOT_W-1:0] wcrc_slot_q;
 
   wire [ SUM_W-1:0] wcrc_sum;
@@ -49,13 +50,13 @@ module pk_aln_gate (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_slot_q   <= {SLOT_W{1'b0}};
+      rd_slot_q   <= {GW{1'b0}};
       wcrc_slot_q <= {SLOT_W{1'b0}};
     end else begin
       if (upd_gate == {GW{1'b0}}) begin
-        rd_slot_q <= {SLOT_W{1'b0}};
+        rd_slot_q <= {GW{1'b0}};
       end else begin
-        rd_slot_q <= {{(SLOT_W - GW) {1'b0}}, upd_gate} - SLOT_ONE;
+        rd_slot_q <= upd_gate - GATE_ONE;
       end
 
       if (wcrc_sum > {{(SUM_W - RL_W) {1'b0}}, cfg_rl}) begin
@@ -87,7 +88,8 @@ module pk_aln_gate (
   wire [SLOT_W-1:0] wcrc_tail_dec = (wcrc_tail_q == {SLOT_W{1'b0}}) ? wcrc_tail_q :
                                     wcrc_tail_q - SLOT_ONE;
 
-  wire [SLOT_W-1:0] rd_slot = (rd_slot_q > rd_tail_dec) ? rd_slot_q : rd_tail_dec;
+  wire [SLOT_W-1:0] rd_slot_ext = {{(SLOT_W - GW) {1'b0}}, rd_slot_q};
+  wire [SLOT_W-1:0] rd_slot = (rd_slot_ext > rd_tail_dec) ? rd_slot_ext : rd_tail_dec;
   wire [SLOT_W-1:0] wcrc_slot = (wcrc_slot_q > wcrc_tail_dec) ? wcrc_slot_q : wcrc_tail_dec;
 
   always @(posedge clk or negedge rst_n) begin
@@ -110,9 +112,13 @@ module pk_aln_gate (
   // a read burst in one slot is framed as the read with the error flag set.
   // The slot decode uses registers only, so the port command enters late.
   reg     [SLOTS*TAG_W-1:0] tag_q;
-  reg     [      SLOTS-1:0] err_q;
+  reg     [      SLOTS-2:0] err_q;
   reg     [SLOTS*TAG_W-1:0] tag_d;
+  // The deepest slot's error bit is always zero and has no flop to load
+  /* verilator lint_off UNUSEDSIGNAL */
   reg     [      SLOTS-1:0] err_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [      SLOTS-1:0] err_line = {1'b0, err_q};
 
   reg     [      TAG_W-1:0] moved_tag;
   reg                       moved_err;
@@ -127,7 +133,7 @@ module pk_aln_gate (
         moved_err = 1'b0;
       end else begin
         moved_tag = tag_q[(slot+1)*TAG_W+:TAG_W];
-        moved_err = err_q[slot+1];
+        moved_err = err_line[slot+1];
       end
 
       rd_here = port_rd && (rd_slot == slot[SLOT_W-1:0]);
@@ -149,10 +155,10 @@ module pk_aln_gate (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q <= {SLOTS * TAG_W{1'b0}};
-      err_q <= {SLOTS{1'b0}};
+      err_q <= {(SLOTS - 1) {1'b0}};
     end else begin
       tag_q <= tag_d;
-      err_q <= err_d;
+      err_q <= err_d[SLOTS-2:0];
     end
   end
 

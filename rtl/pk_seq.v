@@ -162,8 +162,6 @@ module pk_seq (
   // ==========================================================================
   // Bus ownership
   // ==========================================================================
-  wire slice_own = !seq_init_complete || upd_bus_own || job_active || seq_gap_active;
-
   // The DFI command reaches this unit through the top's input register, so
   // its legality is judged against the ownership of its DFI clock. A refresh
   // gap is timed from the REF at the head, so it needs no such delay.
@@ -179,6 +177,11 @@ module pk_seq (
   end
 
   wire        ctrl_own = own_dfi_q || seq_gap_active;
+
+  // The slice issues at the head only where a controller command would
+  // break the rules. This also keeps the acknowledge, which arrives late,
+  // off the engines' ready paths.
+  wire        slice_own = ctrl_own || job_active;
   wire        ctrl_cmd;
   wire        ctrl_ref = ctrl_cmd && (dfi_cmd_op == PK_OP_REF);
   wire        violation = ctrl_cmd && ctrl_own;

@@ -38,6 +38,7 @@ module pk_upd (
     input wire        seq_init_complete,
     input wire        seq_train_active,
     input wire        seq_retrain_done,
+    input wire        seq_gap_start,
     input wire        seq_gap_active,
     input wire [17:0] seq_lane_dead,
     input wire        seq_restore,
@@ -103,8 +104,8 @@ module pk_upd (
     input wire [159:0] dft_prb_txph,
     input wire [ 15:0] dft_prb_txph_en,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The end of a verify gap is taken from seq_gap_active, which also
-    // covers gaps that the tracker did not own.
+    // The verify gap is taken from seq_gap_start and seq_gap_active, which
+    // also end a verify in a gap that the tracker abandoned.
     input wire         dft_gap_done,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 17:0] dft_sh_we_rxph,
@@ -258,6 +259,7 @@ module pk_upd (
       .cfg_trk_en       (cfg_trk_en),
       .seq_init_complete(seq_init_complete),
       .seq_retrain_done (seq_retrain_done),
+      .seq_gap_start    (seq_gap_start),
       .seq_gap_active   (seq_gap_active),
       .aln_busy         (aln_busy),
       .seq_iss_valid    (seq_iss_valid),

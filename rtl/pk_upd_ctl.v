@@ -27,6 +27,7 @@ module pk_upd_ctl (
     // Slice state
     input wire        seq_init_complete,
     input wire        seq_retrain_done,
+    input wire        seq_gap_start,
     input wire        seq_gap_active,
     input wire [17:0] aln_busy,
     input wire        seq_iss_valid,
@@ -93,7 +94,6 @@ module pk_upd_ctl (
   reg esc_stop_q;
   reg verify_due_q;
   reg verify_armed_q;
-  reg gap_q;
 
   wire ack = dfi_phyupd_ack;
   // The busy bits rise the clock after a command's issue clock, so a burst
@@ -327,7 +327,9 @@ module pk_upd_ctl (
   // Update rate and verify
   // ==========================================================================
   // A swap makes a verify due until the end of the first refresh gap that
-  // starts after it, and no tracking request is raised meanwhile.
+  // starts after it, and no tracking request is raised meanwhile. Only a gap
+  // opened by a REF that kept the bus rules counts, because the tracker
+  // verifies in no other.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interval_q       <= {CNT_W{1'b0}};
@@ -335,10 +337,7 @@ module pk_upd_ctl (
       update_need_q    <= 1'b0;
       verify_due_q     <= 1'b0;
       verify_armed_q   <= 1'b0;
-      gap_q            <= 1'b0;
     end else begin
-      gap_q            <= seq_gap_active;
-
       interval_clear_q <= fall && type_track;
       if (interval_clear_q) begin
         interval_q <= CNT_ONE;
@@ -359,8 +358,8 @@ module pk_upd_ctl (
         verify_due_q   <= cfg_trk_en;
         verify_armed_q <= 1'b0;
       end else if (verify_due_q && !verify_armed_q) begin
-        verify_armed_q <= seq_gap_active && !gap_q;
-      end else if (verify_armed_q && gap_q && !seq_gap_active) begin
+        verify_armed_q <= seq_gap_start;
+      end else if (verify_armed_q && !seq_gap_active) begin
         verify_due_q   <= 1'b0;
         verify_armed_q <= 1'b0;
       end

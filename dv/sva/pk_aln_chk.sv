@@ -31,7 +31,7 @@ module pk_aln_chk (
 
     // Gate line and busy counters
     input logic [185:0]  tag_q,
-    input logic [92:0]   err_q,
+    input logic [91:0]   err_q,
     input logic          rd_pending,
     input logic          wcrc_pending,
     input logic [3:0]    rd_left_q,
@@ -108,11 +108,15 @@ module pk_aln_chk (
   // ==========================================================================
   logic [SLOTS-1:0] line_rd;
   logic [SLOTS-1:0] line_wcrc;
+  logic [SLOTS-1:0] err_line;
+
+  // The deepest slot has no error flop
+  assign err_line = {1'b0, err_q};
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       line_rd[s]   = (tag_q[s*2+:2] == PK_TAG_DATA) || (tag_q[s*2+:2] == PK_TAG_TRAIN);
-      line_wcrc[s] = (tag_q[s*2+:2] == PK_TAG_WCRC) || err_q[s];
+      line_wcrc[s] = (tag_q[s*2+:2] == PK_TAG_WCRC) || err_line[s];
     end
   end
 

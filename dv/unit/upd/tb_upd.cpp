@@ -174,6 +174,7 @@ class Bench {
     dut_->seq_train_active = 0;
     dut_->seq_retrain_done = 0;
     dut_->seq_gap_active = 0;
+    dut_->seq_gap_start = 0;
     dut_->seq_lane_dead = 0;
     dut_->seq_restore = 0;
     dut_->aln_busy = 0;
@@ -398,6 +399,7 @@ class Bench {
     ack_ = false;
     bursts_.clear();
     gap_left_ = 0;
+    gap_start_ = false;
     mc_rfc_ = 0;
     job_left_ = -1;
     rise_live_ = live_;
@@ -544,6 +546,7 @@ class Bench {
 
     // Refresh gap as the sequencer shows it, from the clock after the REF
     dut_->seq_gap_active = gap_left_ > 0;
+    dut_->seq_gap_start = gap_start_;
 
     // Sequencer job
     dut_->seq_retrain_done = job_left_ == 0;
@@ -811,6 +814,7 @@ class Bench {
     for (int k = (int)req_hist_.size() - 1; k > 0; k--) req_hist_[k] = req_hist_[k - 1];
     req_hist_[0] = !in_reset_ && dut_->dfi_phyupd_req;
     if (mc_rfc_ > 0) mc_rfc_--;
+    gap_start_ = gap_next_;
     if (gap_next_) {
       gap_left_ = cfg_.trfc - 1;
       gap_next_ = false;
@@ -861,6 +865,7 @@ class Bench {
   uint32_t          busy_now_ = 0;
   int               gap_left_ = 0;
   bool              gap_next_ = false;
+  bool              gap_start_ = false;
   bool              gap_was_active_ = false;
 
   // Sequencer and registers
