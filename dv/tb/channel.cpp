@@ -190,6 +190,15 @@ void Channel::set_drift_direction(DriftKind kind, int lane, int direction) {
   }
 }
 
+void Channel::reverse_drift_at(DriftKind kind, int lane, int64_t clock) {
+  switch (kind) {
+    case DriftKind::RxTiming: rx_.at(lane).reverse_timing = clock; break;
+    case DriftKind::TxTiming: tx_.at(lane).reverse_timing = clock; break;
+    case DriftKind::Upper: rx_.at(lane).reverse_upper = clock; break;
+    case DriftKind::Lower: rx_.at(lane).reverse_lower = clock; break;
+  }
+}
+
 int Channel::drift_direction(DriftKind kind, int lane) const {
   switch (kind) {
     case DriftKind::RxTiming: return rx_.at(lane).drift_timing;
@@ -481,6 +490,42 @@ bool Channel::rx_open_at(int index, double ui, int thr_upper, int thr_lower) {
   return m > 0.0 && m >= z_open_ * config_.noise_lsb;
 }
 
+double Channel::rx_bit_error_rate(int index, double ui, int thr_upper,
+                                  int thr_lower, bool lower_slicer) {
+  const RxLane& lane = rx_.at(index);
+  double tau = ui - lane.skew;
+  int64_t shift = floor_div(tau);
+  double u = tau - double(shift);
+  double w[5];
+  weights(lane.closed ? 0.0 : lane.amplitude, u, w);
+  double threshold = lower_slicer ? thr_lower - 64 + lane.offset_lower
+                                  : thr_upper - 64 + lane.offset_upper;
+  double sigma = config_.noise_lsb;
+
+  // Window of the sampled symbol and its neighbours, oldest first. The
+  // intended symbol sits at 2 - shift, or outside the window.
+  double wrong = 0.0;
+  int cases = 0;
+  for (int window = 0; window < 243; ++window) {
+    int levels[5];
+    double value = 0.0;
+    for (int j = 4, rest = window; j >= 0; --j, rest /= 3) {
+      levels[j] = rest % 3 - 1;
+      value += w[j] * levels[j];
+    }
+    double high = sigma > 0.0 ? 0.5 * std::erfc((threshold - value) / (sigma * std::sqrt(2.0)))
+                              : (value > threshold ? 1.0 : 0.0);
+    for (int intended = -1; intended <= 1; ++intended) {
+      int level = (shift >= -2 && shift <= 2) ? levels[2 - shift] : intended;
+      bool bit = lower_slicer ? level >= 0 : level > 0;
+      wrong += bit ? 1.0 - high : high;
+      ++cases;
+      if (shift >= -2 && shift <= 2) break;
+    }
+  }
+  return wrong / cases;
+}
+
 bool Channel::rx_open(int lane, int read_phase, int rl, int gate,
                       int thr_upper, int thr_lower) {
   double ui = read_phase / double(kPiSteps) - 40.0 * (rl - gate + 6);
@@ -511,6 +556,9 @@ void Channel::apply_drift(int64_t clock) {
   int64_t timing = config_.timing_drift_clocks;
   int64_t thr = config_.threshold_drift_clocks;
   for (RxLane& lane : rx_) {
+    if (clock == lane.reverse_timing) lane.drift_timing = -lane.drift_timing;
+    if (clock == lane.reverse_upper) lane.drift_upper = -lane.drift_upper;
+    if (clock == lane.reverse_lower) lane.drift_lower = -lane.drift_lower;
     if (timing > 0 && (clock + lane.drift_phase_timing) % timing == 0) {
       lane.skew += lane.drift_timing / double(kPiSteps);
       lane.eye_valid = false;
@@ -524,6 +572,7 @@ void Channel::apply_drift(int64_t clock) {
     }
   }
   for (TxLane& lane : tx_) {
+    if (clock == lane.reverse_timing) lane.drift_timing = -lane.drift_timing;
     if (timing > 0 && (clock + lane.drift_phase) % timing == 0) {
       lane.skew += lane.drift_timing / double(kPiSteps);
       lane.eye_valid = false;

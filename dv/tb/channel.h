@@ -80,6 +80,7 @@ class Channel {
   void set_settle(int clocks);
   void set_drift(bool enable);
   void set_drift_direction(DriftKind kind, int lane, int direction);
+  void reverse_drift_at(DriftKind kind, int lane, int64_t clock);
 
   double rx_skew(int lane) const { return rx_[lane].skew; }
   double tx_skew(int lane) const { return tx_[lane].skew; }
@@ -134,6 +135,12 @@ class Channel {
   bool rx_open(int lane, int read_phase, int rl, int gate, int thr_upper,
                int thr_lower);
   bool rx_open_at(int lane, double ui, int thr_upper, int thr_lower);
+
+  // Share of symbols whose upper or lower slicer bit is wrong at sample
+  // instant ui of the intended symbol, over uniform random neighbours. An
+  // instant outside the symbol samples a neighbour.
+  double rx_bit_error_rate(int lane, double ui, int thr_upper, int thr_lower,
+                           bool lower_slicer);
   bool tx_open(int lane, int write_phase);
   bool tx_open_at(int lane, double ui);
   bool rx_settled(int lane, int64_t clock) const {
@@ -173,6 +180,9 @@ class Channel {
     int     drift_timing = 1;
     int     drift_upper = 1;
     int     drift_lower = 1;
+    int64_t reverse_timing = -1;
+    int64_t reverse_upper = -1;
+    int64_t reverse_lower = -1;
     int64_t drift_phase_timing = 0;
     int64_t drift_phase_thr = 0;
     int     pi = -1;
@@ -210,6 +220,7 @@ class Channel {
     double  skew = 0.0;
     double  amplitude = 1.0;
     int     drift_timing = 1;
+    int64_t reverse_timing = -1;
     int64_t drift_phase = 0;
     int     pi = -1;
     int64_t garble_until = 0;

@@ -1217,6 +1217,12 @@ const std::vector<TestInfo>& tests() {
     std::vector<TestInfo> list = registry;
     const std::vector<TestInfo>& upd = upd_tests();
     list.insert(list.end(), upd.begin(), upd.end());
+    const std::vector<TestInfo>& trk = trk_tests();
+    list.insert(list.end(), trk.begin(), trk.end());
+    const std::vector<TestInfo>& eye = eye_tests();
+    list.insert(list.end(), eye.begin(), eye.end());
+    const std::vector<TestInfo>& reg = reg_tests();
+    list.insert(list.end(), reg.begin(), reg.end());
     return list;
   }();
   return all;
