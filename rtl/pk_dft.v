@@ -18,6 +18,10 @@ module pk_dft (
     // Configuration
     input wire       cfg_trk_en,
     input wire [3:0] cfg_settle,
+    input wire [3:0] cfg_cmd_delay,
+    input wire [4:0] cfg_rl,
+    input wire [3:0] cfg_wl,
+    input wire [3:0] cfg_wcrcl,
     input wire [2:0] cfg_trk_hyst,
     input wire [7:0] cfg_trk_margin,
     input wire [3:0] cfg_trk_floor,
@@ -162,6 +166,10 @@ module pk_dft (
       .dft_gap_done  (dft_gap_done),
       .cfg_trk_en    (cfg_trk_en),
       .cfg_settle    (cfg_settle),
+      .cfg_cmd_delay (cfg_cmd_delay),
+      .cfg_rl        (cfg_rl),
+      .cfg_wl        (cfg_wl),
+      .cfg_wcrcl     (cfg_wcrcl),
       .aln_busy      (aln_busy),
       .pat_mode_done (pat_mode_done),
       .pat_res_valid (pat_res_valid),
@@ -210,6 +218,7 @@ module pk_dft (
       wire [TW-1:0] edge_tx_lo;
       wire [TW-1:0] edge_tx_hi;
       wire [PW-1:0] prb_value;
+      wire [DW-1:0] prb_value_thl;
       wire          prb_en_txph;
       wire [TW-1:0] sh_txph;
       wire          sh_we_txph;
@@ -282,6 +291,7 @@ module pk_dft (
           .up_err        (pat_res_up_err[EW*l+:EW]),
           .lo_err        (pat_res_lo_err[EW*l+:EW]),
           .prb_value     (prb_value),
+          .prb_value_thl (prb_value_thl),
           .prb_en_rxph   (dft_prb_rxph_en[l]),
           .prb_en_thu    (dft_prb_thu_en[l]),
           .prb_en_thl    (dft_prb_thl_en[l]),
@@ -304,7 +314,7 @@ module pk_dft (
 
       assign dft_prb_rxph[PW*l+:PW] = prb_value;
       assign dft_prb_thu[DW*l+:DW]  = prb_value[DW-1:0];
-      assign dft_prb_thl[DW*l+:DW]  = prb_value[DW-1:0];
+      assign dft_prb_thl[DW*l+:DW]  = prb_value_thl;
     end
   endgenerate
 

@@ -17,6 +17,10 @@ module pk_dft_ctl (
     // Configuration
     input wire       cfg_trk_en,
     input wire [3:0] cfg_settle,
+    input wire [3:0] cfg_cmd_delay,
+    input wire [4:0] cfg_rl,
+    input wire [3:0] cfg_wl,
+    input wire [3:0] cfg_wcrcl,
 
     // Lanes, results and the settings store
     input wire [17:0] aln_busy,
@@ -63,18 +67,14 @@ module pk_dft_ctl (
   // --------------------------------------------------------------------------
   // Gap plan
   // --------------------------------------------------------------------------
-  // Bursts per probe point
+  // Bursts per centre measurement and per dither point. Four bursts a
+  // point keep the vote's count noise below one step at the edges, and a
+  // write pair still fits the DRAM's training FIFO.
   localparam integer BURSTS = 2;
+  localparam integer POINT_BURSTS = 4;
   // Clocks for the lanes' probe stages to fill after a parameter change, or
   // after a rollback has changed live
   localparam [3:0] PREP_CLOCKS = 4'd6;
-  // Smallest pin latencies of a burst after its issue clock. A read is
-  // sampled from CMD_DELAY + RL - 1 on (RL at least 4, CMD_DELAY at least 1,
-  // a lane early by up to a symbol). A write word leaves the TX register at
-  // CMD_DELAY + WL - 1, and a supported write latency has CMD_DELAY + WL of
-  // at least 6.
-  localparam integer PIN_RD_MIN = 4;
-  localparam integer PIN_WR_MIN = 5;
   // A burst issued in the clock after its probe write would be in flight
   // when the AFE code changes, so every lead is at least two clocks.
   localparam integer LEAD_MIN = 2;
@@ -90,13 +90,16 @@ module pk_dft_ctl (
   localparam integer CENTRE_TAIL = 16;
   localparam integer FIT_LAG = 2;
   localparam integer MODE_SWITCH = 8;
+  localparam [15:0] SHORT_GAP = 16'd8;
 
   localparam integer IDLE_W = 7;
   localparam integer COST_W = 11;
-  localparam [IDLE_W-1:0] IDLE_INIT_RD = 7'd80;
-  localparam [IDLE_W-1:0] IDLE_INIT_WR = 7'd20;
+  // Until a gap has measured them, the idle times are taken as the pin
+  // latency plus this, which is more than the framing and check take
+  localparam [IDLE_W-1:0] IDLE_SLACK = 7'd16;
   localparam [IDLE_W-1:0] IDLE_MAX = {IDLE_W{1'b1}};
   localparam [3:0] BURSTS_N = BURSTS[3:0];
+  localparam [3:0] POINT_N = POINT_BURSTS[3:0];
   localparam [3:0] LOOP_FULL = PK_PAT_FIFO_DEPTH[3:0];
 
   // Gap kinds, in the fixed order of the cycle
@@ -106,7 +109,6 @@ module pk_dft_ctl (
   // Parameters, as the lanes number them
   localparam [1:0] PAR_RXPH = 2'd0;
   localparam [1:0] PAR_THU = 2'd1;
-  localparam [1:0] PAR_THL = 2'd2;
   localparam [1:0] PAR_TXPH = 2'd3;
 
   // Burst tags, in issue order
@@ -155,6 +157,7 @@ module pk_dft_ctl (
   reg               loop_rd_q;
   reg               centre_rd_q;
   reg               pair_q;
+  reg               decided_q;
   reg               one_pair_q;
   reg  [       1:0] sel_q;
   reg  [       1:0] second_q;
@@ -168,6 +171,8 @@ module pk_dft_ctl (
   reg  [IDLE_W-1:0] since_q;
   reg  [IDLE_W-1:0] idle_rd_q;
   reg  [IDLE_W-1:0] idle_wr_q;
+  reg               idle_rd_seen_q;
+  reg               idle_wr_seen_q;
   reg  [       3:0] loop_pend_q;
   reg  [       1:0] mode_cur_q;
   reg               pat_valid_q;
@@ -190,35 +195,68 @@ module pk_dft_ctl (
   end
 
   // ==========================================================================
-  // Timing from the settle time
+  // Timing from the settle time and the latencies
   // ==========================================================================
-  // The AFE code follows a probe write by two clocks. A command leaves lead
-  // clocks after the write, so its burst meets the code settled, and a
-  // change is decided with at least margin clocks of the gap left.
-  reg [3:0] lead_rd_q;
-  reg [3:0] lead_wr_q;
-  reg [3:0] margin_q;
-
+  // A read is sampled from CMD_DELAY + RL - 1 clocks after its issue clock
+  // on (a lane early by up to a symbol), and a write word leaves the TX
+  // register at CMD_DELAY + WL - 1. The AFE code follows a probe write by
+  // two clocks. A command leaves lead clocks after the write, so its burst
+  // meets the code settled, and the probes are restored with at least
+  // margin clocks of the gap left, so the controller's first RD or WR at
+  // the end of tRFC meets them settled too, with one clock to spare.
   localparam integer CODE_LAG = 2;
-  localparam [3:0] RD_SUB = PIN_RD_MIN[3:0] - CODE_LAG[3:0];
-  localparam [3:0] WR_SUB = PIN_WR_MIN[3:0] - CODE_LAG[3:0];
-  localparam [3:0] MARGIN_SUB = RD_SUB - 4'd1;
+  localparam integer LAT_W = 6;
   localparam [3:0] LEAD_LO = LEAD_MIN[3:0];
-  localparam [3:0] MARGIN_LO = RESTORE_MIN[3:0];
+  localparam [LAT_W-1:0] MARGIN_LO = RESTORE_MIN[LAT_W-1:0];
+  localparam [LAT_W-1:0] LEAD_MAX = 6'd15;
 
-  wire [3:0] lead_rd_d = (cfg_settle > RD_SUB + LEAD_LO) ? cfg_settle - RD_SUB : LEAD_LO;
-  wire [3:0] lead_wr_d = (cfg_settle > WR_SUB + LEAD_LO) ? cfg_settle - WR_SUB : LEAD_LO;
-  wire [3:0] margin_d = (cfg_settle > MARGIN_SUB + MARGIN_LO) ? cfg_settle - MARGIN_SUB : MARGIN_LO;
+  reg  [LAT_W-1:0] pin_rd_q;
+  reg  [LAT_W-1:0] pin_wr_q;
+  reg  [LAT_W-1:0] pin_min_q;
+  reg  [LAT_W-1:0] ready_q;
+  reg  [      3:0] lead_rd_q;
+  reg  [      3:0] lead_wr_q;
+  reg  [LAT_W-1:0] margin_q;
+
+  wire [LAT_W-1:0] lat_base = {2'b00, cfg_cmd_delay} - {{(LAT_W - 1) {1'b0}}, 1'b1};
+  wire [LAT_W-1:0] need_lead_rd = ready_q - pin_rd_q;
+  wire [LAT_W-1:0] need_lead_wr = ready_q - pin_wr_q;
+  wire [LAT_W-1:0] need_margin = ready_q + {{(LAT_W - 1) {1'b0}}, 1'b1} - pin_min_q;
+  wire             lead_rd_big = (ready_q > pin_rd_q) && (need_lead_rd > {2'b00, LEAD_LO});
+  wire             lead_wr_big = (ready_q > pin_wr_q) && (need_lead_wr > {2'b00, LEAD_LO});
+  wire             margin_big = (ready_q >= pin_min_q) && (need_margin > MARGIN_LO);
+
+  // The CRC of a WR on the DRAM port in clock c is framed as a read in
+  // clock c + WL + WCRCL - RL would be. With WL + WCRCL at most RL it
+  // frames before any burst issued after the REF, so an RDTR need not wait
+  // for the controller's bursts to drain.
+  reg              crc_clear_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      crc_clear_q <= 1'b0;
+    end else begin
+      crc_clear_q <= ({1'b0, cfg_wl} + {1'b0, cfg_wcrcl}) <= cfg_rl;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_rd_q  <= {LAT_W{1'b0}};
+      pin_wr_q  <= {LAT_W{1'b0}};
+      pin_min_q <= {LAT_W{1'b0}};
+      ready_q   <= {LAT_W{1'b0}};
       lead_rd_q <= LEAD_LO;
       lead_wr_q <= LEAD_LO;
       margin_q  <= MARGIN_LO;
     end else begin
-      lead_rd_q <= lead_rd_d;
-      lead_wr_q <= lead_wr_d;
-      margin_q  <= margin_d;
+      pin_rd_q  <= lat_base + {1'b0, cfg_rl};
+      pin_wr_q  <= lat_base + {2'b00, cfg_wl};
+      pin_min_q <= (pin_rd_q < pin_wr_q) ? pin_rd_q : pin_wr_q;
+      ready_q   <= {2'b00, cfg_settle} + CODE_LAG[LAT_W-1:0];
+      lead_rd_q <= !lead_rd_big ? LEAD_LO : (need_lead_rd > LEAD_MAX) ? 4'd15 : need_lead_rd[3:0];
+      lead_wr_q <= !lead_wr_big ? LEAD_LO : (need_lead_wr > LEAD_MAX) ? 4'd15 : need_lead_wr[3:0];
+      margin_q  <= margin_big ? need_margin : MARGIN_LO;
     end
   end
 
@@ -230,11 +268,16 @@ module pk_dft_ctl (
   // is dropped, never shortened.
   wire [COST_W-1:0] lead_rd_c = {{(COST_W - 4) {1'b0}}, lead_rd_q};
   wire [COST_W-1:0] lead_wr_c = {{(COST_W - 4) {1'b0}}, lead_wr_q};
-  wire [COST_W-1:0] margin_c = {{(COST_W - 4) {1'b0}}, margin_q};
-  wire [COST_W-1:0] idle_rd_c = {{(COST_W - IDLE_W) {1'b0}}, idle_rd_q};
-  wire [COST_W-1:0] idle_wr_c = {{(COST_W - IDLE_W) {1'b0}}, idle_wr_q};
+  wire [COST_W-1:0] margin_c = {{(COST_W - LAT_W) {1'b0}}, margin_q};
+  wire [IDLE_W-1:0] idle_rd_est = {1'b0, pin_rd_q} + IDLE_SLACK;
+  wire [IDLE_W-1:0] idle_wr_est = {1'b0, pin_wr_q} + IDLE_SLACK;
+  wire [IDLE_W-1:0] idle_rd = idle_rd_seen_q ? idle_rd_q : idle_rd_est;
+  wire [IDLE_W-1:0] idle_wr = idle_wr_seen_q ? idle_wr_q : idle_wr_est;
+  wire [COST_W-1:0] idle_rd_c = {{(COST_W - IDLE_W) {1'b0}}, idle_rd};
+  wire [COST_W-1:0] idle_wr_c = {{(COST_W - IDLE_W) {1'b0}}, idle_wr};
   wire [COST_W-1:0] pend_c = {{(COST_W - 4) {1'b0}}, loop_pend_q};
   wire [COST_W-1:0] bursts_c = BURSTS[COST_W-1:0];
+  wire [COST_W-1:0] point_c = POINT_BURSTS[COST_W-1:0];
   wire [COST_W-1:0] restore_c = RESTORE_TAIL[COST_W-1:0];
   wire [COST_W-1:0] done_c = DONE_TAIL[COST_W-1:0];
   wire [COST_W-1:0] write_c = WRITE_TAIL[COST_W-1:0];
@@ -280,8 +323,8 @@ module pk_dft_ctl (
       near_end_q    <= 1'b0;
     end else begin
       // Points, tails and centre measurements
-      point_rd_q <= lead_rd_c + bursts_c + idle_rd_c;
-      point_wr_q <= lead_wr_c + bursts_c + idle_wr_c;
+      point_rd_q <= lead_rd_c + point_c + idle_rd_c;
+      point_wr_q <= lead_wr_c + point_c + idle_wr_c;
       tail_rx_q <= (restore_need > done_c) ? restore_need : done_c;
       centre_loop_q <= do_loop_q ? loop_cost : {COST_W{1'b0}};
       centre_prbs_q <= (do_centre_q ? bursts_c + idle_rd_c : {COST_W{1'b0}}) +
@@ -289,7 +332,7 @@ module pk_dft_ctl (
 
       // Whole steps up to the hand-back
       need_rx_q <= (point_rd_q << 1) + tail_rx_q + lag_c;
-      need_wr_q <= (point_wr_q << 1) + (bursts_c << 1) + idle_rd_c + write_c + lag_c;
+      need_wr_q <= (point_wr_q << 1) + (point_c << 1) + idle_rd_c + write_c + lag_c;
       need_centre_q <= centre_loop_q + centre_prbs_q + margin_c + centre_c;
 
       fit_rx_q <= {{(16 - COST_W) {1'b0}}, need_rx_q} <= gap_left;
@@ -317,7 +360,7 @@ module pk_dft_ctl (
   wire abort_now;
   wire q_empty = q_count_q == {(Q_PTR_W + 1) {1'b0}};
   wire pop = pat_res_valid && !q_empty;
-  wire [TAG_W-1:0] back_tag = (iss_left_q > BURSTS_N) ? TAG_PLUS : TAG_MINUS;
+  wire [TAG_W-1:0] back_tag = (iss_left_q > POINT_N) ? TAG_PLUS : TAG_MINUS;
   wire [TAG_W-1:0] push_tag = readback_q ? back_tag : iss_tag_q;
 
   // Head of the next clock, picked from both candidates after the pop
@@ -387,7 +430,7 @@ module pk_dft_ctl (
   assign set_minus = planned && (state_q == ST_SET) && idle_q && slot_q;
   assign restore   = emergency || (step && (state_q == ST_POINT) && slot_q);
   assign verify_go = step && (state_q == ST_VERIFY) && room_q;
-  assign decide    = planned && (state_q == ST_DECIDE);
+  assign decide    = planned && (state_q == ST_DECIDE) && !decided_q;
   wire end_now = run && (state_q == ST_END) && ((q_empty && all_idle) || near_end_q);
   assign post        = end_now && !abandon_q && !swap_seen_q;
   assign drop        = abort_now || (end_now && !post);
@@ -400,7 +443,8 @@ module pk_dft_ctl (
   // Gap sequencer
   // ==========================================================================
   wire kind_write = kind_q[0];
-  wire [1:0] kind_thr = (kind_q == KIND_RX_UP) ? PAR_THU : PAR_THL;
+  // A threshold pair probes the lower threshold with the upper one
+  wire [1:0] kind_thr = PAR_THU;
   wire [1:0] first_par = kind_write ? PAR_TXPH : order_q ? kind_thr : PAR_RXPH;
   wire [1:0] second_par = order_q ? PAR_RXPH : kind_thr;
   wire [3:0] lead_left = (write_gap_q ? lead_wr_q : lead_rd_q) - 4'd2;
@@ -410,6 +454,7 @@ module pk_dft_ctl (
   wire flush_due = do_loop_q && !loop_wr_q && (mode_cur_q == PK_PM_LOOP) && (loop_pend_q != 4'd0);
 
   wire [1:0] kind_next = kind_q + 2'd1;
+  wire short_gap = seq_gap_left <= SHORT_GAP;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,6 +473,7 @@ module pk_dft_ctl (
       loop_rd_q    <= 1'b0;
       centre_rd_q  <= 1'b0;
       pair_q       <= 1'b0;
+      decided_q    <= 1'b0;
       one_pair_q   <= 1'b0;
       sel_q        <= PAR_RXPH;
       second_q     <= PAR_RXPH;
@@ -486,19 +532,23 @@ module pk_dft_ctl (
           // Gap start
           // ------------------------------------------------------------------
           ST_IDLE: begin
-            if (start && !cfg_trk_en) begin
+            // A gap too short for any step is handed back at once, so the
+            // hand-back lands before the gap ends even at the smallest tRFC
+            if (start && (!cfg_trk_en || short_gap)) begin
               dft_gap_done <= 1'b1;
             end else if (start) begin
               state_q     <= ST_DRAIN;
               kind_q      <= kind_next;
               order_q     <= order_q ^ (kind_q == KIND_WR_LAST);
-              // After a swap that moved a write phase, a receive gap measures
-              // its centre with WRTR then RDTR only. Those bursts cross both
-              // the TX and the RX settings of every DQ lane, so they verify
-              // the whole swap against the write baseline.
+              // The live centre is measured only to verify a swap, and that
+              // measurement is the baseline of the next verify. After a swap
+              // that moved a write phase, a receive gap measures it with
+              // WRTR then RDTR only. Those bursts cross both the TX and the
+              // RX settings of every DQ lane, so they verify the whole swap
+              // against the write baseline.
               write_gap_q <= kind_write;
-              do_centre_q <= !kind_write && !(swap_pend_q && tx_changed);
-              do_loop_q   <= kind_write || (swap_pend_q && tx_changed);
+              do_centre_q <= swap_pend_q && !kind_write && !tx_changed;
+              do_loop_q   <= swap_pend_q && (kind_write || tx_changed);
               verify_q    <= swap_pend_q;
               hold_q      <= upd_trk_hold;
               swap_seen_q <= 1'b0;
@@ -508,6 +558,7 @@ module pk_dft_ctl (
               loop_rd_q   <= 1'b0;
               centre_rd_q <= 1'b0;
               pair_q      <= 1'b0;
+              decided_q   <= 1'b0;
               one_pair_q  <= kind_write;
               sel_q       <= first_par;
               second_q    <= second_par;
@@ -519,8 +570,10 @@ module pk_dft_ctl (
           end
 
           // Reads issued before the REF drain while the mode is set
+          // A verify RDTR may follow the controller's last reads at once
+          // when no write CRC can return after it, and otherwise waits
           ST_DRAIN: begin
-            if (!pat_valid_q && all_idle) state_q <= ST_CENTRE;
+            if (!pat_valid_q && (all_idle || (crc_clear_q && do_centre_q))) state_q <= ST_CENTRE;
           end
 
           // ------------------------------------------------------------------
@@ -617,7 +670,7 @@ module pk_dft_ctl (
           ST_SET: begin
             if (idle_q) begin
               iss_op_q   <= point_op;
-              iss_left_q <= BURSTS_N;
+              iss_left_q <= POINT_N;
               iss_tag_q  <= point_tag;
               readback_q <= 1'b0;
               ret_q      <= ST_POINT;
@@ -642,7 +695,7 @@ module pk_dft_ctl (
               // Both points read back in write order after the restore
               state_q    <= ST_ISSUE;
               iss_op_q   <= PK_OP_RDTR;
-              iss_left_q <= BURSTS_N << 1;
+              iss_left_q <= POINT_N << 1;
               iss_tag_q  <= TAG_IGNORE;
               readback_q <= 1'b1;
               ret_q      <= ST_DECIDE_WAIT;
@@ -660,8 +713,13 @@ module pk_dft_ctl (
             if (q_empty && all_idle) state_q <= ST_DECIDE;
           end
 
+          // The lanes decide a threshold pair's lower threshold in the
+          // second clock
           ST_DECIDE: begin
-            if (!one_pair_q && !pair_q && !hold_q && !swap_seen_q) begin
+            decided_q <= !decided_q;
+            if (!decided_q) begin
+              state_q <= ST_DECIDE;
+            end else if (!one_pair_q && !pair_q && !hold_q && !swap_seen_q) begin
               state_q <= ST_PREP;
               pair_q  <= 1'b1;
             end else begin
@@ -707,10 +765,12 @@ module pk_dft_ctl (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_q     <= {IDLE_W{1'b0}};
-      idle_rd_q   <= IDLE_INIT_RD;
-      idle_wr_q   <= IDLE_INIT_WR;
-      loop_pend_q <= 4'd0;
+      since_q        <= {IDLE_W{1'b0}};
+      idle_rd_q      <= {IDLE_W{1'b0}};
+      idle_wr_q      <= {IDLE_W{1'b0}};
+      idle_rd_seen_q <= 1'b0;
+      idle_wr_seen_q <= 1'b0;
+      loop_pend_q    <= 4'd0;
     end else begin
       if (take) begin
         since_q <= {IDLE_W{1'b0}};
@@ -720,9 +780,11 @@ module pk_dft_ctl (
 
       if (step && (state_q == ST_WAIT_IDLE) && all_idle) begin
         if (iss_op_q == PK_OP_WRTR) begin
-          idle_wr_q <= since_q;
+          idle_wr_q      <= since_q;
+          idle_wr_seen_q <= 1'b1;
         end else begin
-          idle_rd_q <= since_q;
+          idle_rd_q      <= since_q;
+          idle_rd_seen_q <= 1'b1;
         end
       end
 

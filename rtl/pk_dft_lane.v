@@ -63,6 +63,7 @@ module pk_dft_lane #(
 
     // Probe
     output reg  [12:0] prb_value,
+    output wire [ 6:0] prb_value_thl,
     output wire        prb_en_rxph,
     output wire        prb_en_thu,
     output wire        prb_en_thl,
@@ -93,10 +94,11 @@ module pk_dft_lane #(
   // Sizes and codes
   // --------------------------------------------------------------------------
   localparam integer VW = PK_RXPH_W;
-  localparam integer SW = VW + 1;
   localparam integer SUM_W = 8;
   localparam integer ACC_W = 4;
   localparam integer PAR_N = 4;
+  // A pair votes only when its two sums differ by more than this
+  localparam [SUM_W-1:0] VOTE_DEAD = 8'd1;
 
   localparam [1:0] PAR_RXPH = 2'd0;
   localparam [1:0] PAR_THU = 2'd1;
@@ -104,16 +106,15 @@ module pk_dft_lane #(
   localparam [1:0] PAR_TXPH = 2'd3;
 
   // Probe modes of a parameter
-  localparam [2:0] MODE_NONE = 3'd0;
-  localparam [2:0] MODE_LIMIT = 3'd1;
-  localparam [2:0] MODE_PAIR = 3'd2;
-  localparam [2:0] MODE_EDGE_LO = 3'd3;
-  localparam [2:0] MODE_EDGE_HI = 3'd4;
+  localparam [2:0] MODE_NONE = PK_DFT_MODE_NONE;
+  localparam [2:0] MODE_LIMIT = PK_DFT_MODE_LIMIT;
+  localparam [2:0] MODE_PAIR = PK_DFT_MODE_PAIR;
+  localparam [2:0] MODE_EDGE_LO = PK_DFT_MODE_EDGE_LO;
+  localparam [2:0] MODE_EDGE_HI = PK_DFT_MODE_EDGE_HI;
 
   localparam [VW-1:0] RXPH_MAX = PK_RXPH_MAX[VW-1:0];
   localparam [VW-1:0] DAC_MAX = PK_DAC_MAX[VW-1:0];
   localparam [VW-1:0] TXPH_MAX = PK_TXPH_MAX[VW-1:0];
-  localparam [VW-1:0] V_ONE = {{(VW - 1) {1'b0}}, 1'b1};
   localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
   localparam [ACC_W-1:0] ACC_ZERO = {ACC_W{1'b0}};
 
@@ -172,208 +173,125 @@ module pk_dft_lane #(
   end
 
   // ==========================================================================
-  // Probe points, five stages
+  // Probe points
   // ==========================================================================
-  // The stages run every clock. Live values and edges only change on a
-  // rollback, a swap or a training load, so the sequencer waits for the
-  // stages to fill after a parameter change or a rollback.
+  // The upper and lower slicers err independently, so a threshold pair
+  // probes both thresholds at once. The second point unit always works on
+  // the lower threshold and joins the pairs of the upper one.
+  localparam integer REF_W = SUM_W + 1;
 
-  // Stage 1: eye width and room to the upper end
-  reg [VW-1:0] value_s1;
-  reg [VW-1:0] low_s1;
-  reg [VW-1:0] max_s1;
-  reg          has_s1;
-  reg [SW-1:0] width_s1;
-  reg [SW-1:0] room_hi_s1;
+  reg  [REF_W*PAR_N-1:0] ref_q;
+  reg  [      PAR_N-1:0] ref_ok_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      value_s1   <= {VW{1'b0}};
-      low_s1     <= {VW{1'b0}};
-      max_s1     <= {VW{1'b0}};
-      has_s1     <= 1'b0;
-      width_s1   <= {SW{1'b0}};
-      room_hi_s1 <= {SW{1'b0}};
-    end else begin
-      value_s1   <= value_sel;
-      low_s1     <= low_sel;
-      max_s1     <= max_sel;
-      has_s1     <= has_sel;
-      width_s1   <= {1'b0, high_sel} - {1'b0, low_sel};
-      room_hi_s1 <= {1'b0, max_sel} - {1'b0, value_sel};
-    end
-  end
+  wire [            2:0] mode_s4;
+  wire [         VW-1:0] plus_s4;
+  wire [         VW-1:0] minus_s4;
+  wire                   up_ok_s5;
+  wire                   down_ok_s5;
+  wire [         VW-1:0] up_s5;
+  wire [         VW-1:0] down_s5;
 
-  // Stage 2: half widths, centre and D
-  wire [SW-1:0] half_lo_s1 = {width_s1[SW-1], width_s1[SW-1:1]};
+  pk_dft_point u_point (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_trk_margin(cfg_trk_margin),
+      .cfg_trk_floor (cfg_trk_floor),
+      .cfg_trk_range (cfg_trk_range),
+      .value_sel     (value_sel),
+      .low_sel       (low_sel),
+      .high_sel      (high_sel),
+      .max_sel       (max_sel),
+      .has_sel       (has_sel),
+      .ref_ok        (ref_ok_q[sel_q]),
+      .mode_s4       (mode_s4),
+      .plus_s4       (plus_s4),
+      .minus_s4      (minus_s4),
+      .up_ok_s5      (up_ok_s5),
+      .down_ok_s5    (down_ok_s5),
+      .up_s5         (up_s5),
+      .down_s5       (down_s5)
+  );
 
-  reg           bad_s2;
-  reg           has_s2;
-  reg  [VW-1:0] max_s2;
-  reg  [VW-1:0] room_hi_s2;
-  reg  [VW-1:0] half_lo_s2;
-  reg  [VW-1:0] half_hi_s2;
-  reg  [SW-1:0] centre_s2;
-  reg  [SW-1:0] dist_s2;
+  wire [   2:0] lo_mode_s4;
+  wire [VW-1:0] lo_plus_s4;
+  wire [VW-1:0] lo_minus_s4;
+  wire          lo_up_ok_s5;
+  wire          lo_down_ok_s5;
+  wire [VW-1:0] lo_up_s5;
+  wire [VW-1:0] lo_down_s5;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bad_s2     <= 1'b1;
-      has_s2     <= 1'b0;
-      max_s2     <= {VW{1'b0}};
-      room_hi_s2 <= {VW{1'b0}};
-      half_lo_s2 <= {VW{1'b0}};
-      half_hi_s2 <= {VW{1'b0}};
-      centre_s2  <= {SW{1'b0}};
-      dist_s2    <= {SW{1'b0}};
-    end else begin
-      bad_s2     <= width_s1[SW-1];
-      has_s2     <= has_s1;
-      max_s2     <= max_s1;
-      room_hi_s2 <= room_hi_s1[SW-1] ? {VW{1'b0}} : room_hi_s1[VW-1:0];
-      half_lo_s2 <= half_lo_s1[VW-1:0];
-      half_hi_s2 <= width_s1[VW-1:0] - half_lo_s1[VW-1:0];
-      centre_s2  <= {1'b0, low_s1} + half_lo_s1;
-      dist_s2    <= half_lo_s1 - {{(SW - 8) {1'b0}}, cfg_trk_margin};
-    end
-  end
-
-  // Stage 3: clipping, probe candidates and clamp window
-  wire          dist_pos = !dist_s2[SW-1] && (dist_s2 != {SW{1'b0}});
-  wire [VW-1:0] dist_v = dist_s2[VW-1:0];
-  wire [VW-1:0] floor_v = {{(VW - 4) {1'b0}}, cfg_trk_floor};
-  wire [SW-1:0] range_s = {{(SW - 8) {1'b0}}, cfg_trk_range};
-
-  reg           ok_s3;
-  reg           near_s3;
-  reg           clip_hi_s3;
-  reg           clip_lo_s3;
-  reg  [VW-1:0] max_s3;
-  reg  [VW-1:0] plus_s3;
-  reg  [VW-1:0] minus_s3;
-  reg  [SW-1:0] edge_lo_s3;
-  reg  [SW-1:0] edge_hi_s3;
-  reg  [SW-1:0] bound_lo_s3;
-  reg  [SW-1:0] bound_hi_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ok_s3       <= 1'b0;
-      near_s3     <= 1'b0;
-      clip_hi_s3  <= 1'b0;
-      clip_lo_s3  <= 1'b0;
-      max_s3      <= {VW{1'b0}};
-      plus_s3     <= {VW{1'b0}};
-      minus_s3    <= {VW{1'b0}};
-      edge_lo_s3  <= {SW{1'b0}};
-      edge_hi_s3  <= {SW{1'b0}};
-      bound_lo_s3 <= {SW{1'b0}};
-      bound_hi_s3 <= {SW{1'b0}};
-    end else begin
-      ok_s3       <= has_s2 && !bad_s2 && dist_pos;
-      near_s3     <= (room_hi_s2 < floor_v) || (value_s1 < floor_v);
-      clip_hi_s3  <= room_hi_s2 < dist_v;
-      clip_lo_s3  <= value_s1 < dist_v;
-      max_s3      <= max_s2;
-      plus_s3     <= value_s1 + dist_v;
-      minus_s3    <= value_s1 - dist_v;
-      edge_lo_s3  <= {1'b0, value_s1} - {1'b0, half_lo_s2};
-      edge_hi_s3  <= {1'b0, value_s1} + {1'b0, half_hi_s2};
-      bound_lo_s3 <= centre_s2 - range_s;
-      bound_hi_s3 <= centre_s2 + range_s;
-    end
-  end
-
-  // Stage 4: probe mode and the two probe values
-  // A side nearer to its range end than D is not probed. Both points then
-  // sit where the trained eye edge of the other side should be, so the
-  // vote keeps its sign where a symmetric clip would put both points
-  // inside the eye and vote nothing.
-  wire [VW-1:0] edge_lo_v = edge_lo_s3[SW-1] ? {VW{1'b0}} : edge_lo_s3[VW-1:0];
-  wire [VW-1:0] edge_hi_v = (edge_hi_s3 > {1'b0, max_s3}) ? max_s3 : edge_hi_s3[VW-1:0];
-
-  reg  [   2:0] mode_d;
-  reg  [VW-1:0] plus_d;
-  reg  [VW-1:0] minus_d;
-
-  always @(*) begin
-    plus_d  = plus_s3;
-    minus_d = minus_s3;
-    if (!ok_s3) begin
-      mode_d = MODE_NONE;
-    end else if (near_s3 || (clip_hi_s3 && clip_lo_s3)) begin
-      mode_d = MODE_LIMIT;
-    end else if (clip_hi_s3) begin
-      mode_d  = MODE_EDGE_LO;
-      plus_d  = edge_lo_v;
-      minus_d = edge_lo_v;
-    end else if (clip_lo_s3) begin
-      mode_d  = MODE_EDGE_HI;
-      plus_d  = edge_hi_v;
-      minus_d = edge_hi_v;
-    end else begin
-      mode_d = MODE_PAIR;
-    end
-  end
-
-  reg [   2:0] mode_s4;
-  reg [VW-1:0] plus_s4;
-  reg [VW-1:0] minus_s4;
-  reg [VW-1:0] bound_lo_s4;
-  reg [VW-1:0] bound_hi_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_s4     <= MODE_NONE;
-      plus_s4     <= {VW{1'b0}};
-      minus_s4    <= {VW{1'b0}};
-      bound_lo_s4 <= {VW{1'b0}};
-      bound_hi_s4 <= {VW{1'b0}};
-    end else begin
-      mode_s4     <= mode_d;
-      plus_s4     <= plus_d;
-      minus_s4    <= minus_d;
-      bound_lo_s4 <= bound_lo_s3[SW-1] ? {VW{1'b0}} : bound_lo_s3[VW-1:0];
-      bound_hi_s4 <= (bound_hi_s3 > {1'b0, max_s3}) ? max_s3 : bound_hi_s3[VW-1:0];
-    end
-  end
-
-  // Stage 5: step targets inside the clamp window, kept with the probe
-  reg          up_ok_s5;
-  reg          down_ok_s5;
-  reg [VW-1:0] up_s5;
-  reg [VW-1:0] down_s5;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      up_ok_s5   <= 1'b0;
-      down_ok_s5 <= 1'b0;
-      up_s5      <= {VW{1'b0}};
-      down_s5    <= {VW{1'b0}};
-    end else begin
-      up_ok_s5   <= value_s1 < bound_hi_s4;
-      down_ok_s5 <= value_s1 > bound_lo_s4;
-      up_s5      <= value_s1 + V_ONE;
-      down_s5    <= value_s1 - V_ONE;
-    end
-  end
+  pk_dft_point u_point_lo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_trk_margin(cfg_trk_margin),
+      .cfg_trk_floor (cfg_trk_floor),
+      .cfg_trk_range (cfg_trk_range),
+      .value_sel     ({{(VW - PK_DAC_W) {1'b0}}, live_thl}),
+      .low_sel       ({{(VW - PK_DAC_W) {1'b0}}, edge_lo_lo}),
+      .high_sel      ({{(VW - PK_DAC_W) {1'b0}}, edge_lo_hi}),
+      .max_sel       (DAC_MAX),
+      .has_sel       (1'b1),
+      .ref_ok        (ref_ok_q[PAR_THL]),
+      .mode_s4       (lo_mode_s4),
+      .plus_s4       (lo_plus_s4),
+      .minus_s4      (lo_minus_s4),
+      .up_ok_s5      (lo_up_ok_s5),
+      .down_ok_s5    (lo_down_ok_s5),
+      .up_s5         (lo_up_s5),
+      .down_s5       (lo_down_s5)
+  );
 
   // ==========================================================================
   // Probe register
   // ==========================================================================
-  reg        rolled_q;
-  reg        prb_on_q;
-  reg        part_q;
-  reg  [2:0] mode_q;
-  reg  [1:0] par_q;
+  reg           rolled_q;
+  reg           prb_on_q;
+  reg           by_ref_q;
+  reg           part_q;
+  reg  [   2:0] mode_q;
+  reg  [   1:0] par_q;
 
-  wire       part_d = !dead && !rolled_q && has_s2;
-  wire       probe_d = part_d && (mode_s4 != MODE_NONE) && (mode_s4 != MODE_LIMIT);
+  wire          part_d = !dead && !rolled_q && has_sel;
+  wire          probe_d = part_d && (mode_s4 != MODE_NONE) && (mode_s4 != MODE_LIMIT);
+  wire          joint_d = sel_q == PAR_THU;
+  wire          lo_part_d = !dead && !rolled_q;
+  wire          lo_probe_d = lo_part_d && (lo_mode_s4 != MODE_NONE) && (lo_mode_s4 != MODE_LIMIT);
+
+  // Lower threshold of a threshold pair
+  reg           joint_q;
+  reg           lo_on_q;
+  reg  [VW-1:0] lo_value_q;
+  reg           lo_by_ref_q;
+  reg           lo_part_q;
+  reg  [   2:0] lo_mode_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joint_q     <= 1'b0;
+      lo_on_q     <= 1'b0;
+      lo_value_q  <= {VW{1'b0}};
+      lo_by_ref_q <= 1'b0;
+      lo_part_q   <= 1'b0;
+      lo_mode_q   <= MODE_NONE;
+    end else if (drop || restore) begin
+      lo_on_q <= 1'b0;
+    end else if (set_plus) begin
+      joint_q     <= joint_d;
+      lo_on_q     <= joint_d && lo_probe_d;
+      lo_value_q  <= lo_plus_s4;
+      lo_by_ref_q <= ref_ok_q[PAR_THL];
+      lo_part_q   <= joint_d && lo_part_d;
+      lo_mode_q   <= lo_mode_s4;
+    end else if (set_minus) begin
+      lo_value_q <= lo_minus_s4;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prb_on_q  <= 1'b0;
       prb_value <= {VW{1'b0}};
+      by_ref_q  <= 1'b0;
       part_q    <= 1'b0;
       mode_q    <= MODE_NONE;
       par_q     <= PAR_RXPH;
@@ -382,6 +300,7 @@ module pk_dft_lane #(
     end else if (set_plus) begin
       prb_on_q  <= probe_d;
       prb_value <= plus_s4;
+      by_ref_q  <= ref_ok_q[sel_q];
       part_q    <= part_d;
       mode_q    <= mode_s4;
       par_q     <= sel_q;
@@ -390,20 +309,26 @@ module pk_dft_lane #(
     end
   end
 
-  assign prb_en_rxph = prb_on_q && (par_q == PAR_RXPH);
-  assign prb_en_thu  = prb_on_q && (par_q == PAR_THU);
-  assign prb_en_thl  = prb_on_q && (par_q == PAR_THL);
-  assign prb_en_txph = prb_on_q && (par_q == PAR_TXPH);
+  assign prb_en_rxph   = prb_on_q && (par_q == PAR_RXPH);
+  assign prb_en_thu    = prb_on_q && (par_q == PAR_THU);
+  assign prb_en_thl    = (prb_on_q && (par_q == PAR_THL)) || lo_on_q;
+  assign prb_en_txph   = prb_on_q && (par_q == PAR_TXPH);
+  assign prb_value_thl = lo_on_q ? lo_value_q[PK_DAC_W-1:0] : prb_value[PK_DAC_W-1:0];
+
+  // The checker sees the full lower value, which never leaves the DAC range
+  wire             unused_lo = ^lo_value_q[VW-1:PK_DAC_W];
 
   // ==========================================================================
   // Error sums
   // ==========================================================================
-  reg [SUM_W-1:0] sum_centre_q;
-  reg [SUM_W-1:0] sum_loop_q;
-  reg [SUM_W-1:0] sum_plus_q;
-  reg [SUM_W-1:0] sum_minus_q;
+  reg  [SUM_W-1:0] sum_centre_q;
+  reg  [SUM_W-1:0] sum_loop_q;
+  reg  [SUM_W-1:0] sum_plus_q;
+  reg  [SUM_W-1:0] sum_minus_q;
+  reg  [SUM_W-1:0] lo_sum_plus_q;
+  reg  [SUM_W-1:0] lo_sum_minus_q;
 
-  reg [      5:0] err_sel;
+  reg  [      5:0] err_sel;
 
   always @(*) begin
     case (par_q)
@@ -425,10 +350,12 @@ module pk_dft_lane #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_centre_q <= {SUM_W{1'b0}};
-      sum_loop_q   <= {SUM_W{1'b0}};
-      sum_plus_q   <= {SUM_W{1'b0}};
-      sum_minus_q  <= {SUM_W{1'b0}};
+      sum_centre_q   <= {SUM_W{1'b0}};
+      sum_loop_q     <= {SUM_W{1'b0}};
+      sum_plus_q     <= {SUM_W{1'b0}};
+      sum_minus_q    <= {SUM_W{1'b0}};
+      lo_sum_plus_q  <= {SUM_W{1'b0}};
+      lo_sum_minus_q <= {SUM_W{1'b0}};
     end else begin
       if (gap_clear) begin
         sum_centre_q <= {SUM_W{1'b0}};
@@ -439,11 +366,15 @@ module pk_dft_lane #(
       end
 
       if (set_plus) begin
-        sum_plus_q  <= {SUM_W{1'b0}};
-        sum_minus_q <= {SUM_W{1'b0}};
+        sum_plus_q     <= {SUM_W{1'b0}};
+        sum_minus_q    <= {SUM_W{1'b0}};
+        lo_sum_plus_q  <= {SUM_W{1'b0}};
+        lo_sum_minus_q <= {SUM_W{1'b0}};
       end else begin
         if (add_plus) sum_plus_q <= sat_add(sum_plus_q, err_sel);
         if (add_minus) sum_minus_q <= sat_add(sum_minus_q, err_sel);
+        if (add_plus && joint_q) lo_sum_plus_q <= sat_add(lo_sum_plus_q, lo_err);
+        if (add_minus && joint_q) lo_sum_minus_q <= sat_add(lo_sum_minus_q, lo_err);
       end
     end
   end
@@ -507,6 +438,8 @@ module pk_dft_lane #(
   // ==========================================================================
   // Sign-sign decision
   // ==========================================================================
+  // A threshold pair is decided in two clocks: the upper threshold with the
+  // sequencer's decide strobe and the lower one in the next clock.
   reg [ACC_W*PAR_N-1:0] acc_q;
   reg [      PAR_N-1:0] pend_q;
   reg [      PAR_N-1:0] clamp_q;
@@ -515,50 +448,90 @@ module pk_dft_lane #(
   reg                   down_ok_q;
   reg [         VW-1:0] up_q;
   reg [         VW-1:0] down_q;
+  reg                   lo_up_ok_q;
+  reg                   lo_down_ok_q;
+  reg [         VW-1:0] lo_up_q;
+  reg [         VW-1:0] lo_down_q;
+  reg                   decide_lo_q;
 
-  // The step targets of the probed parameter are kept from the first
+  // The step targets of the probed parameters are kept from the first
   // point, so the stages can fill for the next parameter meanwhile.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      up_ok_q   <= 1'b0;
-      down_ok_q <= 1'b0;
-      up_q      <= {VW{1'b0}};
-      down_q    <= {VW{1'b0}};
+      up_ok_q      <= 1'b0;
+      down_ok_q    <= 1'b0;
+      up_q         <= {VW{1'b0}};
+      down_q       <= {VW{1'b0}};
+      lo_up_ok_q   <= 1'b0;
+      lo_down_ok_q <= 1'b0;
+      lo_up_q      <= {VW{1'b0}};
+      lo_down_q    <= {VW{1'b0}};
     end else if (set_plus) begin
-      up_ok_q   <= up_ok_s5;
-      down_ok_q <= down_ok_s5;
-      up_q      <= up_s5;
-      down_q    <= down_s5;
+      up_ok_q      <= up_ok_s5;
+      down_ok_q    <= down_ok_s5;
+      up_q         <= up_s5;
+      down_q       <= down_s5;
+      lo_up_ok_q   <= lo_up_ok_s5;
+      lo_down_ok_q <= lo_down_ok_s5;
+      lo_up_q      <= lo_up_s5;
+      lo_down_q    <= lo_down_s5;
     end
   end
 
-  wire [ACC_W-1:0] acc_cur = acc_q[ACC_W*par_q+:ACC_W];
-  wire             fail_plus = sum_plus_q > cfg_pass_tol;
-  wire             fail_minus = sum_minus_q > cfg_pass_tol;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_lo_q <= 1'b0;
+    end else begin
+      decide_lo_q <= decide && joint_q && !drop;
+    end
+  end
+
+  // Vote inputs: the lower threshold's in the clock of decide, so its vote
+  // is registered for the next clock
+  wire             vote_lo = decide && joint_q;
+  wire [      2:0] v_mode = vote_lo ? lo_mode_q : mode_q;
+  wire             v_by_ref = vote_lo ? lo_by_ref_q : by_ref_q;
+  wire [SUM_W-1:0] v_plus = vote_lo ? lo_sum_plus_q : sum_plus_q;
+  wire [SUM_W-1:0] v_minus = vote_lo ? lo_sum_minus_q : sum_minus_q;
+  wire [      1:0] v_par = vote_lo ? PAR_THL : par_q;
+  wire [REF_W-1:0] v_ref = ref_q[REF_W*v_par+:REF_W];
+
+  wire             fail_plus = v_plus > cfg_pass_tol;
+  wire             fail_minus = v_minus > cfg_pass_tol;
   wire             both_fail = fail_plus && fail_minus;
   wire             both_pass = !fail_plus && !fail_minus;
 
+  // One-sided votes against the reference, with twice the pair's dead band
+  // because they weigh twice the bursts
+  wire [REF_W-1:0] v_both = {1'b0, v_plus} + {1'b0, v_minus};
+  wire [  REF_W:0] both_dead = {1'b0, v_both} + {1'b0, VOTE_DEAD, 1'b0};
+  wire [  REF_W:0] ref_dead = {1'b0, v_ref} + {1'b0, VOTE_DEAD, 1'b0};
+  wire             more_than_ref = {1'b0, v_both} > ref_dead;
+  wire             less_than_ref = both_dead < {1'b0, v_ref};
+
   // Vote +1 moves toward the plus side, -1 toward the minus side. The
   // votes are registered: the sums settle one clock before the decision.
+  wire [  SUM_W:0] plus_dead = {1'b0, v_plus} + {1'b0, VOTE_DEAD};
+  wire [  SUM_W:0] minus_dead = {1'b0, v_minus} + {1'b0, VOTE_DEAD};
   reg              vote_up;
   reg              vote_down;
   reg              vote_up_q;
   reg              vote_down_q;
 
   always @(*) begin
-    case (mode_q)
+    case (v_mode)
       MODE_PAIR: begin
-        vote_up   = sum_minus_q > sum_plus_q;
-        vote_down = sum_minus_q < sum_plus_q;
+        vote_up   = {1'b0, v_minus} > plus_dead;
+        vote_down = {1'b0, v_plus} > minus_dead;
       end
-      // Errors at the lower edge mean the eye has moved up
+      // Errors at the lower side mean the eye has moved up
       MODE_EDGE_LO: begin
-        vote_up   = both_fail;
-        vote_down = both_pass;
+        vote_up   = v_by_ref ? more_than_ref : both_fail;
+        vote_down = v_by_ref ? less_than_ref : both_pass;
       end
       MODE_EDGE_HI: begin
-        vote_up   = both_pass;
-        vote_down = both_fail;
+        vote_up   = v_by_ref ? less_than_ref : both_pass;
+        vote_down = v_by_ref ? more_than_ref : both_fail;
       end
       default: begin
         vote_up   = 1'b0;
@@ -577,22 +550,42 @@ module pk_dft_lane #(
     end
   end
 
+  // Decision of the parameter in hand
+  wire decision = decide || (decide_lo_q && !drop);
+  wire [1:0] d_par = decide_lo_q ? PAR_THL : par_q;
+  wire [2:0] d_mode = decide_lo_q ? lo_mode_q : mode_q;
+  wire d_part = decide_lo_q ? lo_part_q : part_q;
+  wire d_up_ok = decide_lo_q ? lo_up_ok_q : up_ok_q;
+  wire d_down_ok = decide_lo_q ? lo_down_ok_q : down_ok_q;
+  wire [VW-1:0] d_up = decide_lo_q ? lo_up_q : up_q;
+  wire [VW-1:0] d_down = decide_lo_q ? lo_down_q : down_q;
+  wire [SUM_W-1:0] d_plus = decide_lo_q ? lo_sum_plus_q : sum_plus_q;
+  wire [SUM_W-1:0] d_minus = decide_lo_q ? lo_sum_minus_q : sum_minus_q;
+  wire [REF_W-1:0] d_ref = ref_q[REF_W*d_par+:REF_W];
+  wire [REF_W-1:0] d_both = {1'b0, d_plus} + {1'b0, d_minus};
+
+  wire [ACC_W-1:0] acc_cur = acc_q[ACC_W*d_par+:ACC_W];
   wire [ACC_W-1:0] hyst = (cfg_trk_hyst == 3'd0) ? 4'd1 : {1'b0, cfg_trk_hyst};
   wire [ACC_W-1:0] acc_next = vote_up_q ? acc_cur + 4'd1 : vote_down_q ? acc_cur - 4'd1 : acc_cur;
   wire acc_neg = acc_next[ACC_W-1];
   wire step_up = !acc_neg && (acc_next >= hyst);
   wire step_down = acc_neg && ((ACC_ZERO - acc_next) >= hyst);
-  wire             active = part_q && ((mode_q == MODE_PAIR) || (mode_q == MODE_EDGE_LO) ||
-      (mode_q == MODE_EDGE_HI));
-  wire take = decide && active;
-  wire clamped = (step_up && !up_ok_q) || (step_down && !down_ok_q);
-  wire moves = (step_up && up_ok_q) || (step_down && down_ok_q);
-  wire [VW-1:0] target = step_up ? up_q : down_q;
-  wire at_limit = decide && part_q && (mode_q == MODE_LIMIT);
+  wire active = d_part && ((d_mode == MODE_PAIR) || (d_mode == MODE_EDGE_LO) ||
+      (d_mode == MODE_EDGE_HI));
+  wire take = decision && active;
+  wire [REF_W:0] ref_total = {1'b0, d_ref} + {1'b0, d_both} + {{REF_W{1'b0}}, 1'b1};
+  wire [REF_W-1:0] ref_avg = ref_total[REF_W:1];
+  wire unused_round = ref_total[0];
+  wire clamped = (step_up && !d_up_ok) || (step_down && !d_down_ok);
+  wire moves = (step_up && d_up_ok) || (step_down && d_down_ok);
+  wire [VW-1:0] target = step_up ? d_up : d_down;
+  wire at_limit = decision && d_part && (d_mode == MODE_LIMIT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_q     <= {ACC_W * PAR_N{1'b0}};
+      ref_q     <= {REF_W * PAR_N{1'b0}};
+      ref_ok_q  <= {PAR_N{1'b0}};
       pend_q    <= {PAR_N{1'b0}};
       clamp_q   <= {PAR_N{1'b0}};
       limit_q   <= {PAR_N{1'b0}};
@@ -603,23 +596,29 @@ module pk_dft_lane #(
       clamp_evt <= 1'b0;
       limit_evt <= 1'b0;
     end else begin
-      clamp_evt <= take && clamped && !clamp_q[par_q];
-      limit_evt <= at_limit && !limit_q[par_q];
+      clamp_evt <= take && clamped && !clamp_q[d_par];
+      limit_evt <= at_limit && !limit_q[d_par];
 
       if (roll_d) begin
         acc_q <= {ACC_W * PAR_N{1'b0}};
       end else if (take) begin
-        acc_q[ACC_W*par_q+:ACC_W] <= (step_up || step_down) ? ACC_ZERO : acc_next;
+        acc_q[ACC_W*d_par+:ACC_W] <= (step_up || step_down) ? ACC_ZERO : acc_next;
       end
 
-      if (decide && part_q) begin
-        limit_q[par_q] <= mode_q == MODE_LIMIT;
+      if (decision && d_part) begin
+        limit_q[d_par] <= d_mode == MODE_LIMIT;
+      end
+
+      // Reference for one-sided votes, averaged over the pairs
+      if (take && (d_mode == MODE_PAIR)) begin
+        ref_q[REF_W*d_par+:REF_W] <= ref_ok_q[d_par] ? ref_avg : d_both;
+        ref_ok_q[d_par]           <= 1'b1;
       end
 
       if (take && clamped) begin
-        clamp_q[par_q] <= 1'b1;
+        clamp_q[d_par] <= 1'b1;
       end else if (take && moves) begin
-        clamp_q[par_q] <= 1'b0;
+        clamp_q[d_par] <= 1'b0;
       end
 
       // Steps wait for the end of the gap. Only the pending bits decide what
@@ -627,11 +626,11 @@ module pk_dft_lane #(
       if (post || drop) begin
         pend_q <= {PAR_N{1'b0}};
       end else if (take && moves) begin
-        pend_q[par_q] <= 1'b1;
+        pend_q[d_par] <= 1'b1;
       end
 
       if (take && moves) begin
-        case (par_q)
+        case (d_par)
           PAR_THU:  sh_thu <= target[PK_DAC_W-1:0];
           PAR_THL:  sh_thl <= target[PK_DAC_W-1:0];
           PAR_TXPH: sh_txph <= target[PK_TXPH_W-1:0];

@@ -13,6 +13,9 @@ module pk_dft_chk (
     input logic [ 17:0] seq_lane_dead,
     input logic         dft_gap_done,
     input logic [  3:0] cfg_settle,
+    input logic [  3:0] cfg_cmd_delay,
+    input logic [  4:0] cfg_rl,
+    input logic [  3:0] cfg_wl,
     input logic [ 17:0] aln_busy,
 
     input logic         dft_cmd_valid,
@@ -52,11 +55,13 @@ module pk_dft_chk (
   // Reference terms
   // --------------------------------------------------------------------------
   // Last clock in which a change may be decided. A controller read issued
-  // when the gap ends is sampled from CMD_DELAY + RL - 1 >= 4 clocks on (a
-  // lane may run a symbol early), and a write of a supported latency leaves
-  // the TX register CMD_DELAY + WL - 1 >= 5 clocks on.
+  // when the gap ends is sampled from CMD_DELAY + RL - 1 clocks on (a lane
+  // may run a symbol early), and a write leaves the TX register
+  // CMD_DELAY + WL - 1 clocks on.
+  int pin_min;
   int release_min;
-  assign release_min = (int'(cfg_settle) + 2 - 4 > 3) ? int'(cfg_settle) + 2 - 4 : 3;
+  assign pin_min = int'(cfg_cmd_delay) - 1 + ((cfg_rl < {1'b0, cfg_wl}) ? int'(cfg_rl) : int'(cfg_wl));
+  assign release_min = (int'(cfg_settle) + 2 - pin_min > 3) ? int'(cfg_settle) + 2 - pin_min : 3;
 
   logic [17:0] rx_en;
   logic        any_en;
@@ -209,6 +214,9 @@ bind pk_dft pk_dft_chk u_pk_dft_chk (
     .seq_lane_dead  (seq_lane_dead),
     .dft_gap_done   (dft_gap_done),
     .cfg_settle     (cfg_settle),
+    .cfg_cmd_delay  (cfg_cmd_delay),
+    .cfg_rl         (cfg_rl),
+    .cfg_wl         (cfg_wl),
     .aln_busy       (aln_busy),
     .dft_cmd_valid  (dft_cmd_valid),
     .dft_cmd_op     (dft_cmd_op),
@@ -231,4 +239,46 @@ bind pk_dft pk_dft_chk u_pk_dft_chk (
     .dft_sh_rxph    (dft_sh_rxph),
     .dft_rollback   (dft_rollback),
     .q_count        (u_ctl.q_count_q)
+);
+
+// ============================================================================
+// Probe codes of one lane
+// ============================================================================
+// A probe value past the end of its range would wrap when it is cut to the
+// port width, so the full value is checked before the cut.
+module pk_dft_lane_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [12:0] prb_value,
+    input logic        prb_en_thu,
+    input logic        prb_en_thl,
+    input logic        prb_en_txph,
+    input logic        lo_on,
+    input logic [12:0] lo_value
+);
+
+`include "pk_defs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  a_probe_dac: assert property (prb_en_thu || prb_en_thl |-> prb_value <= PK_DAC_MAX);
+
+  a_probe_txph: assert property (prb_en_txph |-> prb_value <= PK_TXPH_MAX);
+
+  a_probe_dac_lower: assert property (lo_on |-> lo_value <= PK_DAC_MAX);
+
+endmodule
+
+bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .prb_value  (prb_value),
+    .prb_en_thu (prb_en_thu),
+    .prb_en_thl (prb_en_thl),
+    .prb_en_txph(prb_en_txph),
+    .lo_on      (lo_on_q),
+    .lo_value   (lo_value_q)
 );
