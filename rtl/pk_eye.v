@@ -13,8 +13,20 @@ module pk_eye (
     output reg  eye_done,
     output wire eye_busy,
 
+    // Software requests and outcome
+    input  wire        reg_eye_start,
+    input  wire        reg_eye_abort,
+    input  wire        seq_init_complete,
+    input  wire [17:0] seq_lane_dead,
+    input  wire [ 1:0] upd_retrain_state,
+    output wire        eye_accept,
+    output reg         eye_irq,
+    output wire [15:0] eye_status,
+
     // Configuration
     input wire [3:0] cfg_settle,
+    input wire [3:0] cfg_cmd_delay,
+    input wire [4:0] cfg_rl,
     input wire [4:0] cfg_eye_lane,
     input wire       cfg_eye_lower,
     input wire [3:0] cfg_eye_bursts,
@@ -64,26 +76,40 @@ module pk_eye (
 
   localparam [31:0] RXPH_MAX32 = PK_RXPH_MAX;
 
+  // A burst reaches the pins CMD_DELAY + RL clocks after its RDTR, so only
+  // the part of SETTLE not covered by that flight is waited before the first
+  // RDTR of a point. The margin covers the settings store register, a lane
+  // that runs early by up to a symbol, and one spare clock.
+  localparam [5:0] SETTLE_MARGIN = 6'd3;
+
   // ==========================================================================
   // States
   // ==========================================================================
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_MODE = 3'd1;
-  localparam [2:0] S_SET = 3'd2;
-  localparam [2:0] S_SETTLE = 3'd3;
-  localparam [2:0] S_ISSUE = 3'd4;
-  localparam [2:0] S_WAIT = 3'd5;
-  localparam [2:0] S_STORE = 3'd6;
-  localparam [2:0] S_DONE = 3'd7;
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_MODE = 4'd1;
+  localparam [3:0] S_SET = 4'd2;
+  localparam [3:0] S_SETTLE = 4'd3;
+  localparam [3:0] S_ISSUE = 4'd4;
+  localparam [3:0] S_WAIT = 4'd5;
+  localparam [3:0] S_STORE = 4'd6;
+  localparam [3:0] S_DONE = 4'd7;
+  localparam [3:0] S_DRAIN = 4'd8;
 
-  reg     [ 2:0] state_q;
+  // Outcome of the last request
+  localparam [1:0] RES_COMPLETE = 2'd1;
+  localparam [1:0] RES_ABORTED = 2'd2;
+  localparam [1:0] RES_REFUSED = 2'd3;
+
+  localparam [1:0] RETRAIN_WAITING = 2'd1;
+
+  reg     [ 3:0] state_q;
   reg     [ 4:0] lane_q;
   reg            lower_q;
   reg     [ 3:0] bursts_q;
   reg     [12:0] base_q;
   reg     [ 5:0] phase_q;
   reg     [ 6:0] code_q;
-  reg     [ 3:0] settle_q;
+  reg     [ 5:0] settle_q;
   reg     [ 3:0] issued_q;
   reg     [ 3:0] seen_q;
   reg     [ 7:0] count_q;
@@ -91,6 +117,11 @@ module pk_eye (
   reg            prb_en_q;
   reg     [12:0] prb_rxph_q;
   reg     [ 6:0] prb_code_q;
+  reg            pend_q;
+  reg            run_q;
+  reg            stop_q;
+  reg     [ 1:0] result_q;
+  reg     [ 1:0] end_result_q;
 
   // ==========================================================================
   // Lane selection
@@ -99,6 +130,7 @@ module pk_eye (
   reg     [ 5:0] up_err_sel;
   reg     [ 5:0] lo_err_sel;
   reg            busy_sel;
+  reg            cfg_dead;
   integer        li;
 
   always @(*) begin
@@ -106,12 +138,16 @@ module pk_eye (
     up_err_sel    = 6'd0;
     lo_err_sel    = 6'd0;
     busy_sel      = 1'b0;
+    cfg_dead      = 1'b1;
     for (li = 0; li < RXL; li = li + 1) begin
       if ({27'd0, lane_q} == li) begin
         live_rxph_sel = upd_live_rxph[li*13+:13];
         up_err_sel    = pat_res_up_err[li*6+:6];
         lo_err_sel    = pat_res_lo_err[li*6+:6];
         busy_sel      = aln_busy[li];
+      end
+      if ({27'd0, cfg_eye_lane} == li) begin
+        cfg_dead = seq_lane_dead[li];
       end
     end
   end
@@ -126,8 +162,69 @@ module pk_eye (
   wire [ 8:0] count_sum = {1'b0, count_q} + {3'd0, burst_err};
   wire [ 7:0] count_next = count_sum[8] ? CNT_MAX : count_sum[7:0];
 
+  wire [ 5:0] settle_sum = {2'd0, cfg_settle} + SETTLE_MARGIN;
+  wire [ 5:0] flight = {2'd0, cfg_cmd_delay} + {1'b0, cfg_rl};
+  wire [ 5:0] settle_left = (settle_sum > flight) ? settle_sum - flight : 6'd0;
+
   wire        last_code = (code_q == 7'd127);
   wire        last_phase = (phase_q == PHASES[5:0] - 6'd1);
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+  // A request is taken only when none is pending or running, so a second
+  // EYE_START never queues a second window.
+  wire        start_free = reg_eye_start && !pend_q && !run_q;
+  wire        start_ok = seq_init_complete && !cfg_dead;
+  wire        refuse_now = start_free && !start_ok;
+
+  assign eye_accept = start_free && start_ok;
+
+  // A retrain waiting for its grant stops the scan, like a software abort
+  wire        stop_now = stop_q || (reg_eye_abort && (pend_q || run_q)) ||
+      (run_q && upd_retrain_state == RETRAIN_WAITING);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q   <= 1'b0;
+      run_q    <= 1'b0;
+      stop_q   <= 1'b0;
+      result_q <= 2'd0;
+      eye_irq  <= 1'b0;
+    end else begin
+      eye_irq <= refuse_now || (state_q == S_DONE && !seq_abort);
+
+      if (eye_accept) begin
+        pend_q <= 1'b1;
+      end else if (seq_start) begin
+        pend_q <= 1'b0;
+      end
+
+      if (seq_start) begin
+        run_q <= 1'b1;
+      end else if (eye_done) begin
+        run_q <= 1'b0;
+      end
+
+      if (eye_done) begin
+        stop_q <= 1'b0;
+      end else begin
+        stop_q <= stop_now;
+      end
+
+      if (refuse_now) begin
+        result_q <= RES_REFUSED;
+      end else if (eye_done) begin
+        result_q <= end_result_q;
+      end
+    end
+  end
+
+  // An accepted request shows as pending in the clock it is taken, so a read
+  // right behind the EYE_START write sees it
+  wire pend_now = pend_q || eye_accept;
+
+  assign eye_status = {2'd0, lower_q, lane_q, 3'd0, pend_now, 2'd0, result_q};
 
   // ==========================================================================
   // Scan control
@@ -138,22 +235,23 @@ module pk_eye (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= S_IDLE;
-      lane_q     <= 5'd0;
-      lower_q    <= 1'b0;
-      bursts_q   <= 4'd1;
-      base_q     <= PK_RXPH_RESET;
-      phase_q    <= 6'd0;
-      code_q     <= 7'd0;
-      settle_q   <= 4'd0;
-      issued_q   <= 4'd0;
-      seen_q     <= 4'd0;
-      count_q    <= 8'd0;
-      pack_q     <= 24'd0;
-      prb_en_q   <= 1'b0;
-      prb_rxph_q <= PK_RXPH_RESET;
-      prb_code_q <= 7'd0;
-      eye_done   <= 1'b0;
+      state_q      <= S_IDLE;
+      lane_q       <= 5'd0;
+      lower_q      <= 1'b0;
+      bursts_q     <= 4'd1;
+      base_q       <= PK_RXPH_RESET;
+      phase_q      <= 6'd0;
+      code_q       <= 7'd0;
+      settle_q     <= 6'd0;
+      issued_q     <= 4'd0;
+      seen_q       <= 4'd0;
+      count_q      <= 8'd0;
+      pack_q       <= 24'd0;
+      prb_en_q     <= 1'b0;
+      prb_rxph_q   <= PK_RXPH_RESET;
+      prb_code_q   <= 7'd0;
+      end_result_q <= RES_COMPLETE;
+      eye_done     <= 1'b0;
     end else begin
       eye_done <= 1'b0;
 
@@ -164,16 +262,25 @@ module pk_eye (
         case (state_q)
           S_IDLE: begin
             if (seq_start && own) begin
-              lane_q   <= cfg_eye_lane;
-              lower_q  <= cfg_eye_lower;
-              bursts_q <= (cfg_eye_bursts == 4'd0) ? 4'd1 : cfg_eye_bursts;
-              phase_q  <= 6'd0;
-              code_q   <= 7'd0;
-              state_q  <= S_MODE;
+              lane_q       <= cfg_eye_lane;
+              lower_q      <= cfg_eye_lower;
+              bursts_q     <= (cfg_eye_bursts == 4'd0) ? 4'd1 : cfg_eye_bursts;
+              phase_q      <= 6'd0;
+              code_q       <= 7'd0;
+              end_result_q <= RES_COMPLETE;
+              state_q      <= S_MODE;
+              if (stop_now) begin
+                end_result_q <= RES_ABORTED;
+                state_q      <= S_DONE;
+              end else if (!start_ok) begin
+                end_result_q <= RES_REFUSED;
+                state_q      <= S_DONE;
+              end
             end
           end
 
-          // Latch the live phase once the lane is known
+          // Latch the live phase once the lane is known. The mode request is
+          // finished even on a stop, so the pattern engine's writes complete.
           S_MODE: begin
             base_q <= live_rxph_sel;
             if (pat_mode_done) begin
@@ -182,11 +289,14 @@ module pk_eye (
           end
 
           S_SET: begin
-            if (!busy_sel) begin
+            if (stop_now) begin
+              end_result_q <= RES_ABORTED;
+              state_q      <= S_DONE;
+            end else if (!busy_sel) begin
               prb_en_q   <= 1'b1;
               prb_rxph_q <= point_rxph;
               prb_code_q <= code_q;
-              settle_q   <= cfg_settle;
+              settle_q   <= settle_left;
               issued_q   <= 4'd0;
               seen_q     <= 4'd0;
               count_q    <= 8'd0;
@@ -195,10 +305,13 @@ module pk_eye (
           end
 
           S_SETTLE: begin
-            if (settle_q == 4'd0) begin
+            if (stop_now) begin
+              end_result_q <= RES_ABORTED;
+              state_q      <= S_DONE;
+            end else if (settle_q == 6'd0) begin
               state_q <= S_ISSUE;
             end else begin
-              settle_q <= settle_q - 4'd1;
+              settle_q <= settle_q - 6'd1;
             end
           end
 
@@ -212,6 +325,9 @@ module pk_eye (
               if (issued_q + 4'd1 == bursts_q) begin
                 state_q <= S_WAIT;
               end
+            end else if (stop_q) begin
+              end_result_q <= RES_ABORTED;
+              state_q      <= S_DRAIN;
             end
           end
 
@@ -234,6 +350,16 @@ module pk_eye (
             state_q <= (last_code && last_phase) ? S_DONE : S_SET;
           end
 
+          // Results of the bursts already issued still arrive after a stop
+          S_DRAIN: begin
+            if (pat_res_valid) begin
+              seen_q <= seen_q + 4'd1;
+            end
+            if (seen_q + {3'd0, pat_res_valid} == issued_q) begin
+              state_q <= S_DONE;
+            end
+          end
+
           S_DONE: begin
             prb_en_q <= 1'b0;
             eye_done <= 1'b1;
@@ -246,12 +372,12 @@ module pk_eye (
     end
   end
 
-  assign eye_busy      = (state_q != S_IDLE);
+  assign eye_busy      = run_q || (state_q != S_IDLE);
 
   // ==========================================================================
   // Commands and pattern mode
   // ==========================================================================
-  assign eye_cmd_valid = (state_q == S_ISSUE) && own;
+  assign eye_cmd_valid = (state_q == S_ISSUE) && own && !stop_q;
   assign eye_cmd_op    = PK_OP_RDTR;
   assign eye_cmd_addr  = 32'd0;
   assign eye_pat_valid = (state_q == S_MODE) && own;

@@ -95,6 +95,7 @@ module pk_pat_mrw (
   reg     [ REGS-1:0] sel;
 
   wire                take = pat_cmd_valid && pat_cmd_ready;
+  reg                 taken_q;
   wire                want_loop = (cur_mode == PK_PM_LOOP);
   reg     [RXL*2-1:0] want_src;
   wire    [ REGS-1:0] stale;
@@ -203,9 +204,11 @@ module pk_pat_mrw (
   // its writes, so the held copy stays true, but it gets no done.
   wire any_dirty = |pending;
 
-  // The ready comes late through the sequencer's arbitration, so every
-  // register below takes it only as the select of its last multiplexer.
-  wire issue_go = (state == ST_ISSUE) && (!pat_cmd_valid || pat_cmd_ready);
+  // The ready comes late, combinationally from the PHY-update acknowledge
+  // through the sequencer's arbitration, so only the valid and one flag take
+  // it. The next write is chosen in the clock after a take, which costs one
+  // idle clock between writes.
+  wire issue_go = (state == ST_ISSUE) && !pat_cmd_valid;
   wire issue_end = issue_go && !any_dirty;
 
   always @(posedge clk or negedge rst_n) begin
@@ -248,13 +251,17 @@ module pk_pat_mrw (
       pat_cmd_valid <= 1'b0;
       pat_cmd_addr  <= {PK_ADDR_W{1'b0}};
       pat_mode_done <= 1'b0;
+      taken_q       <= 1'b0;
     end else begin
+      taken_q <= take;
       if (state == ST_CALC) begin
         dirty <= stale;
       end
       if (issue_go) begin
         sel           <= first;
         pat_cmd_valid <= any_dirty;
+      end else if (take) begin
+        pat_cmd_valid <= 1'b0;
       end
       if (issue_go && any_dirty) begin
         pat_cmd_addr <= payload;
@@ -275,7 +282,7 @@ module pk_pat_mrw (
       mode_loop <= 1'b0;
       mode_src  <= {RXL * SRC_W{1'b0}};
     end else begin
-      if (take) begin
+      if (taken_q) begin
         held_ok <= held_ok | sel;
         if (sel[REG_TRAIN]) begin
           mode_loop <= want_loop;
@@ -294,7 +301,7 @@ module pk_pat_mrw (
   end
 
   // A seed write restarts the checker's copy of that generator
-  assign seed_load  = take ? {sel[REG_AGG_SEED], sel[REG_SEED+:RXL]} : {(RXL + 1) {1'b0}};
+  assign seed_load  = taken_q ? {sel[REG_AGG_SEED], sel[REG_SEED+:RXL]} : {(RXL + 1) {1'b0}};
 
   assign pat_cmd_op = PK_OP_MRW;
 

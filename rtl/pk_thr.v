@@ -121,6 +121,7 @@ module pk_thr (
   localparam [3:0] S_LOAD_SET = 4'd11;
   localparam [3:0] S_LOAD = 4'd12;
   localparam [3:0] S_DONE = 4'd13;
+  localparam [3:0] S_CENTRE = 4'd14;
 
   reg [  ST_W-1:0] state_q;
   reg              sweep_q;
@@ -172,53 +173,154 @@ module pk_thr (
   wire [ RXL*8-1:0] run_up_len;
   wire [RXL*DW-1:0] run_lo_lo;
   wire [ RXL*8-1:0] run_lo_len;
+  wire [RXL*DW-1:0] cross_up_lo;
+  wire [RXL*DW-1:0] cross_up_hi;
+  wire [ RXL*8-1:0] cross_up_len;
+  wire [   RXL-1:0] cross_up_top;
+  wire [   RXL-1:0] cross_up_lo_half;
+  wire [   RXL-1:0] cross_up_hi_half;
+  wire [   RXL-1:0] cross_up_heavy;
+  wire [RXL*DW-1:0] cross_lo_lo;
+  wire [RXL*DW-1:0] cross_lo_hi;
+  wire [ RXL*8-1:0] cross_lo_len;
+  wire [   RXL-1:0] cross_lo_top;
+  wire [   RXL-1:0] cross_lo_lo_half;
+  wire [   RXL-1:0] cross_lo_hi_half;
+  wire [   RXL-1:0] cross_lo_heavy;
 
   pk_thr_sweep u_sweep (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (state_q == S_MODE),
-      .enable        (sweep_q),
-      .bursts        (cfg_bursts_pp),
-      .pass_tol      (cfg_pass_tol),
-      .pat_res_valid (pat_res_valid),
-      .pat_res_up_err(pat_res_up_err),
-      .pat_res_lo_err(pat_res_lo_err),
-      .points_done   (points_done),
-      .up_lo         (run_up_lo),
-      .up_len        (run_up_len),
-      .lo_lo         (run_lo_lo),
-      .lo_len        (run_lo_len)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (state_q == S_MODE),
+      .enable          (sweep_q),
+      .bursts          (cfg_bursts_pp),
+      .pass_tol        (cfg_pass_tol),
+      .pat_res_valid   (pat_res_valid),
+      .pat_res_up_err  (pat_res_up_err),
+      .pat_res_lo_err  (pat_res_lo_err),
+      .points_done     (points_done),
+      .up_lo           (run_up_lo),
+      .up_len          (run_up_len),
+      .lo_lo           (run_lo_lo),
+      .lo_len          (run_lo_len),
+      .up_cross_lo     (cross_up_lo),
+      .up_cross_hi     (cross_up_hi),
+      .up_cross_len    (cross_up_len),
+      .up_cross_top    (cross_up_top),
+      .up_cross_lo_half(cross_up_lo_half),
+      .up_cross_hi_half(cross_up_hi_half),
+      .up_cross_heavy  (cross_up_heavy),
+      .lo_cross_lo     (cross_lo_lo),
+      .lo_cross_hi     (cross_lo_hi),
+      .lo_cross_len    (cross_lo_len),
+      .lo_cross_top    (cross_lo_top),
+      .lo_cross_lo_half(cross_lo_lo_half),
+      .lo_cross_hi_half(cross_lo_hi_half),
+      .lo_cross_heavy  (cross_lo_heavy)
   );
 
   // ==========================================================================
   // Per-lane decisions
   // ==========================================================================
-  wire    [    DW-1:0] bit_mask = {{(DW - 1) {1'b0}}, 1'b1} << bit_q;
-  wire    [       7:0] width_min = (cfg_min_width == 8'd0) ? 8'd1 : cfg_min_width;
+  wire [    DW-1:0] bit_mask = {{(DW - 1) {1'b0}}, 1'b1} << bit_q;
+  wire [       7:0] width_min = (cfg_min_width == 8'd0) ? 8'd1 : cfg_min_width;
 
-  reg     [RXL*DW-1:0] trial_up;
-  reg     [RXL*DW-1:0] trial_lo;
-  reg     [RXL*DW-1:0] keep_up;
-  reg     [RXL*DW-1:0] keep_lo;
-  reg     [   RXL-1:0] ofs_pass;
-  reg     [RXL*DW-1:0] ofs_thu;
-  reg     [RXL*DW-1:0] ofs_thl;
-  reg     [   RXL-1:0] sweep_pass;
-  reg     [RXL*DW-1:0] up_hi;
-  reg     [RXL*DW-1:0] lo_hi;
-  reg     [RXL*DW-1:0] up_mid;
-  reg     [RXL*DW-1:0] lo_mid;
+  reg  [RXL*DW-1:0] trial_up;
+  reg  [RXL*DW-1:0] trial_lo;
+  reg  [RXL*DW-1:0] keep_up;
+  reg  [RXL*DW-1:0] keep_lo;
+  reg  [   RXL-1:0] ofs_pass;
+  reg  [RXL*DW-1:0] ofs_thu;
+  reg  [RXL*DW-1:0] ofs_thl;
+  reg  [   RXL-1:0] sweep_pass;
+  reg  [RXL*DW-1:0] up_hi;
+  reg  [RXL*DW-1:0] lo_hi;
+  reg  [RXL*DW-1:0] up_mid;
+  reg  [RXL*DW-1:0] lo_mid;
 
-  reg     [    DW-1:0] res_up;
-  reg     [    DW-1:0] res_lo;
-  reg     [      DW:0] sum_up;
-  reg     [      DW:0] diff_lo;
-  reg     [       7:0] len_up;
-  reg     [       7:0] len_lo;
-  reg     [       7:0] span_up;
-  reg     [       7:0] span_lo;
+  reg  [    DW-1:0] res_up;
+  reg  [    DW-1:0] res_lo;
+  reg  [      DW:0] sum_up;
+  reg  [      DW:0] diff_lo;
+  reg  [       7:0] len_up;
+  reg  [       7:0] len_lo;
+  reg  [       7:0] span_up;
+  reg  [       7:0] span_lo;
+  reg  [RXL*DW-1:0] up_mid_q;
+  reg  [RXL*DW-1:0] lo_mid_q;
 
-  integer              l;
+  // --------------------------------------------------------------------------
+  // Threshold centre of one slicer
+  // --------------------------------------------------------------------------
+  // The centre is the midpoint of the slicer's two crossings, each known to
+  // half a code, rounded to the nearest code. In quarter codes the low
+  // crossing is 4 lo - 3 + 2 lo_half and the high crossing 4 hi + 3 -
+  // 2 hi_half, which gives the sums below. A crossing cut off by the end of
+  // the code range is replaced by the other crossing and half the width
+  // between the crossings of the lane's other slicer, whose eye spans the
+  // same level step. Without either, or with a crossing run shorter than the
+  // error-free run (PASS_TOL above the crossing level), the error-free run's
+  // middle is used.
+  function automatic [DW-1:0] centre;
+    input [DW-1:0] free_mid;
+    input [7:0] free_len;
+    input [DW-1:0] own_lo;
+    input [DW-1:0] own_hi;
+    input [7:0] own_len;
+    input own_top;
+    input own_lo_half;
+    input own_hi_half;
+    input own_heavy;
+    input [DW-1:0] other_lo;
+    input [DW-1:0] other_hi;
+    input [7:0] other_len;
+    input other_top;
+    input other_lo_half;
+    input other_hi_half;
+    // The low bits only round the sums
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [9:0] both;
+    reg [9:0] from_lo;
+    reg [9:0] from_hi;
+    reg [9:0] below;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [9:0] span2;
+    reg [9:0] other_halves;
+    reg       own_bottom;
+    reg       own_ok;
+    reg       other_ok;
+    begin
+      own_bottom = (own_lo == {DW{1'b0}});
+      own_ok = (own_len != 8'd0) && (own_len >= free_len);
+      other_ok = (other_len != 8'd0) && !other_top && (other_lo != {DW{1'b0}});
+
+      // Each sum is four times the centre in codes plus 2, so its upper bits
+      // round the centre to the nearest code
+      span2 = {2'd0, other_hi, 1'b0} - {2'd0, other_lo, 1'b0};
+      other_halves = {9'd0, other_lo_half} + {9'd0, other_hi_half};
+      both         = {2'd0, own_lo, 1'b0} + {2'd0, own_hi, 1'b0} + 10'd2 +
+          {9'd0, own_lo_half} - {9'd0, own_hi_half};
+      from_lo = {1'b0, own_lo, 2'b00} + 10'd2 + {8'd0, own_lo_half, 1'b0} + span2 - other_halves;
+      from_hi = {1'b0, own_hi, 2'b00} + 10'd2 - {8'd0, own_hi_half, 1'b0} + other_halves;
+      below = from_hi - span2;
+
+      // A midpoint exactly between two codes moves up when the low edge is
+      // the heavier, or to the even code when the other slicer's width was
+      // used
+      centre = free_mid;
+      if (own_ok && !own_top && !own_bottom) begin
+        centre = both[8:2] - {{(DW - 1) {1'b0}}, (both[1:0] == 2'd0) && !own_heavy};
+      end else if (own_ok && other_ok && own_top && !own_bottom) begin
+        centre = from_lo[9] ? DAC_MAX :
+            from_lo[8:2] - {{(DW - 1) {1'b0}}, (from_lo[1:0] == 2'd0) && from_lo[2]};
+      end else if (own_ok && other_ok && own_bottom && !own_top) begin
+        centre = (from_hi < span2) ? {DW{1'b0}} :
+            below[8:2] - {{(DW - 1) {1'b0}}, (below[1:0] == 2'd0) && below[2]};
+      end
+    end
+  endfunction
+
+  integer l;
 
   always @(*) begin
     for (l = 0; l < RXL; l = l + 1) begin
@@ -249,8 +351,40 @@ module pk_thr (
       span_lo = (len_lo == 8'd0) ? 8'd0 : len_lo - 8'd1;
       up_hi[l*DW+:DW] = run_up_lo[l*DW+:DW] + span_up[DW-1:0];
       lo_hi[l*DW+:DW] = run_lo_lo[l*DW+:DW] + span_lo[DW-1:0];
-      up_mid[l*DW+:DW] = run_up_lo[l*DW+:DW] + span_up[DW:1];
-      lo_mid[l*DW+:DW] = run_lo_lo[l*DW+:DW] + span_lo[DW:1];
+      up_mid[l*DW+:DW] = centre(
+        run_up_lo[l*DW+:DW] + span_up[DW:1],
+        len_up,
+        cross_up_lo[l*DW+:DW],
+        cross_up_hi[l*DW+:DW],
+        cross_up_len[l*8+:8],
+        cross_up_top[l],
+        cross_up_lo_half[l],
+        cross_up_hi_half[l],
+        cross_up_heavy[l],
+        cross_lo_lo[l*DW+:DW],
+        cross_lo_hi[l*DW+:DW],
+        cross_lo_len[l*8+:8],
+        cross_lo_top[l],
+        cross_lo_lo_half[l],
+        cross_lo_hi_half[l]
+      );
+      lo_mid[l*DW+:DW] = centre(
+        run_lo_lo[l*DW+:DW] + span_lo[DW:1],
+        len_lo,
+        cross_lo_lo[l*DW+:DW],
+        cross_lo_hi[l*DW+:DW],
+        cross_lo_len[l*8+:8],
+        cross_lo_top[l],
+        cross_lo_lo_half[l],
+        cross_lo_hi_half[l],
+        cross_lo_heavy[l],
+        cross_up_lo[l*DW+:DW],
+        cross_up_hi[l*DW+:DW],
+        cross_up_len[l*8+:8],
+        cross_up_top[l],
+        cross_up_lo_half[l],
+        cross_up_hi_half[l]
+      );
       sweep_pass[l] = (len_up >= width_min) && (len_lo >= width_min);
     end
   end
@@ -295,6 +429,8 @@ module pk_thr (
       thr_edge_up_hi <= {RXL * DW{1'b0}};
       thr_edge_lo_lo <= {RXL * DW{1'b0}};
       thr_edge_lo_hi <= {RXL * DW{1'b0}};
+      up_mid_q       <= {RXL * DW{1'b0}};
+      lo_mid_q       <= {RXL * DW{1'b0}};
     end else begin
       thr_done <= 1'b0;
       thr_ld   <= 1'b0;
@@ -437,8 +573,15 @@ module pk_thr (
           S_SW_FINISH: begin
             if (points_done == SWEEP_POINTS) begin
               sweep_q <= 1'b0;
-              state_q <= S_LOAD_SET;
+              state_q <= S_CENTRE;
             end
+          end
+
+          // The centres are registered before the load, off the result path
+          S_CENTRE: begin
+            up_mid_q <= up_mid;
+            lo_mid_q <= lo_mid;
+            state_q  <= S_LOAD_SET;
           end
 
           // ------------------------------------------------------------------
@@ -459,8 +602,8 @@ module pk_thr (
                   end
                 end
               end
-              thr_prb_thu    <= is_offset ? ofs_thu : up_mid;
-              thr_prb_thl    <= is_offset ? ofs_thl : lo_mid;
+              thr_prb_thu    <= is_offset ? ofs_thu : up_mid_q;
+              thr_prb_thl    <= is_offset ? ofs_thl : lo_mid_q;
               thr_prb_thu_en <= lanes_q & (is_offset ? ofs_pass : sweep_pass);
               thr_prb_thl_en <= lanes_q & (is_offset ? ofs_pass : sweep_pass);
               thr_pass       <= lanes_q & (is_offset ? ofs_pass : sweep_pass);

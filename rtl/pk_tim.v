@@ -19,6 +19,7 @@ module pk_tim (
     input  wire [   9:0] cfg_rd_span,
     input  wire [   9:0] cfg_wr_span,
     input  wire [   4:0] cfg_rl,
+    input  wire [   3:0] cfg_wl,
     input  wire [   3:0] cfg_cmd_delay,
     input  wire [  17:0] aln_busy,
     input  wire          aln_rx_valid,
@@ -96,8 +97,6 @@ module pk_tim (
   // SETTLE: one for the settings store register, one for a lane that runs
   // early by up to a symbol, one spare.
   localparam integer SETTLE_MARGIN = 3;
-  // The write latency is not an input, so WRTR timing assumes the smallest
-  localparam integer WL_MIN = 1;
   // Busy bits can follow the issue clock by this much
   localparam integer BUSY_LAG = 3;
   // Results reach the run trackers and their edge registers in this time
@@ -108,7 +107,6 @@ module pk_tim (
   localparam [BURST_W-1:0] FIFO_BURSTS = PK_PAT_FIFO_DEPTH[BURST_W-1:0];
   localparam [PK_GATE_W-1:0] GATE_ADD = GATE_OFFSET[PK_GATE_W-1:0];
   localparam [6:0] MARGIN_ADD = SETTLE_MARGIN[6:0];
-  localparam [6:0] WL_ADD = WL_MIN[6:0];
 
   // --------------------------------------------------------------------------
   // States
@@ -210,7 +208,7 @@ module pk_tim (
   // Clocks from a code change to the next command
   wire [6:0] settle_sum = {3'd0, cfg_settle} + MARGIN_ADD;
   wire [6:0] rd_path = {3'd0, cfg_cmd_delay} + {2'd0, cfg_rl};
-  wire [6:0] wr_path = {3'd0, cfg_cmd_delay} + WL_ADD;
+  wire [6:0] wr_path = {3'd0, cfg_cmd_delay} + {3'd0, cfg_wl};
   wire [6:0] rd_wait = (settle_sum > rd_path) ? settle_sum - rd_path : 7'd0;
   wire [6:0] wr_wait = (settle_sum > wr_path) ? settle_sum - wr_path : 7'd0;
 

@@ -6,6 +6,7 @@ module pk_eye_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        seq_abort,
+    input logic        stop_now,
     input logic        eye_busy,
     input logic        eye_cmd_valid,
     input logic        eye_cmd_ready,
@@ -16,7 +17,10 @@ module pk_eye_chk (
     input logic [6:0]  prb_code_q,
     input logic        busy_sel,
     input logic        ram_we,
-    input logic        reg_eye_rd
+    input logic        reg_eye_rd,
+    input logic        run_q,
+    input logic        eye_done,
+    input logic        eye_irq
 );
 
   default clocking cb @(posedge clk);
@@ -26,7 +30,7 @@ module pk_eye_chk (
 
   // Command offer held until taken
   a_cmd_hold: assert property (
-      eye_cmd_valid && !eye_cmd_ready && !seq_abort |=> eye_cmd_valid
+      eye_cmd_valid && !eye_cmd_ready && !seq_abort && !stop_now |=> eye_cmd_valid
   );
 
   // Pattern request held until done
@@ -40,6 +44,11 @@ module pk_eye_chk (
       ($changed(prb_rxph_q) || $changed(prb_code_q)) |-> $past(!busy_sel)
   );
 
+  // A scan ends only once it has started, and every end interrupts
+  a_done_run: assert property (eye_done |-> run_q);
+
+  a_done_irq: assert property (eye_done |-> eye_irq);
+
   // Results are written only during a scan
   a_ram_scan: assert property (ram_we |-> eye_busy);
 
@@ -52,6 +61,7 @@ bind pk_eye pk_eye_chk u_pk_eye_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .seq_abort    (seq_abort),
+    .stop_now       (stop_now),
     .eye_busy     (eye_busy),
     .eye_cmd_valid(eye_cmd_valid),
     .eye_cmd_ready(eye_cmd_ready),
@@ -62,5 +72,8 @@ bind pk_eye pk_eye_chk u_pk_eye_chk (
     .prb_code_q   (prb_code_q),
     .busy_sel     (busy_sel),
     .ram_we       (ram_we),
-    .reg_eye_rd   (reg_eye_rd)
+    .reg_eye_rd   (reg_eye_rd),
+    .run_q        (run_q),
+    .eye_done     (eye_done),
+    .eye_irq      (eye_irq)
 );
