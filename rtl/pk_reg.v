@@ -66,6 +66,7 @@ module pk_reg #(
     output reg reg_update_req,
     output reg reg_eye_start,
     output reg reg_mon_clear,
+    output reg reg_eye_abort,
 
     // Overrides and restore values
     output reg  [  4:0] reg_ov_lane,
@@ -77,6 +78,14 @@ module pk_reg #(
     output wire [125:0] reg_rs_thl,
     output wire [159:0] reg_rs_txph,
     output wire [  5:0] reg_rs_gate,
+    output wire [125:0] reg_rs_edge_up_lo,
+    output wire [125:0] reg_rs_edge_up_hi,
+    output wire [125:0] reg_rs_edge_lo_lo,
+    output wire [125:0] reg_rs_edge_lo_hi,
+    output wire [233:0] reg_rs_edge_rx_lo,
+    output wire [233:0] reg_rs_edge_rx_hi,
+    output wire [159:0] reg_rs_edge_tx_lo,
+    output wire [159:0] reg_rs_edge_tx_hi,
 
     // Eye RAM window
     output wire        reg_eye_rd,
@@ -84,6 +93,7 @@ module pk_reg #(
     input  wire [31:0] eye_rd_data,
     input  wire        eye_busy,
     input  wire        eye_done,
+    input  wire [15:0] eye_status,
 
     // Status
     input wire         seq_init_complete,
@@ -177,6 +187,7 @@ module pk_reg #(
   localparam [15:0] A_CRC_WR0 = 16'h009C;
   localparam [15:0] A_CRC_WR1 = 16'h00A0;
   localparam [15:0] A_EYE_CFG = 16'h00C0;
+  localparam [15:0] A_EYE_STATUS = 16'h00C4;
   localparam [15:0] A_LANE_PASS = 16'h00E0;
   localparam [15:0] A_LANE_DEAD = 16'h00E4;
   localparam [15:0] A_LANE_CLAMP = 16'h00E8;
@@ -240,8 +251,6 @@ module pk_reg #(
   localparam [31:0] M_EYE_CFG = 32'h0000_F11F;
   localparam [31:0] M_IRQ = 32'h0000_07FF;
   localparam [31:0] M_PROTO = 32'h0000_001F;
-  localparam [31:0] M_RESTORE_RX = 32'h7F7F_1FFF;
-  localparam [31:0] M_RESTORE_TX = 32'h0000_03FF;
 
   // Interrupt causes
   localparam integer IRQ_TRAIN_DONE = 0;
@@ -269,6 +278,15 @@ module pk_reg #(
   localparam integer DQL = PK_DQ_LANES;
 
   localparam [31:0] DQL_LANES = PK_DQ_LANES;
+
+  // TIMING field ranges. WCRCL has the range of WL.
+  localparam [3:0] TIMING_DELAY_MIN = 4'd1;
+  localparam [3:0] TIMING_DELAY_MAX = 4'd8;
+  localparam [4:0] TIMING_RL_MIN = 5'd4;
+  localparam [4:0] TIMING_RL_MAX = 5'd16;
+  localparam [3:0] TIMING_WL_MIN = 4'd1;
+  localparam [3:0] TIMING_WL_MAX = 4'd8;
+
   // The DFI input register adds one clock to the command path
   localparam [31:0] WR_PATH = PK_LAT_WR_AFE;
   localparam [31:0] RDOUT_LAT = PK_LAT_RDOUT + 1;
@@ -323,74 +341,158 @@ module pk_reg #(
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  reg [31:0] train_cfg_q;
-  reg [31:0] timing_q;
-  reg [31:0] refresh_q;
-  reg [31:0] phyupd_q;
-  reg [31:0] phyupd_time_q;
-  reg [31:0] term_q;
-  reg [31:0] retrain_q;
-  reg [31:0] sweep_q;
-  reg [31:0] span_q;
-  reg [31:0] pattern_q;
-  reg [31:0] victim_q;
-  reg [31:0] restore_gate_q;
-  reg [31:0] track_q;
-  reg [31:0] verify_q;
-  reg [31:0] mon_cfg_q;
-  reg [31:0] lane_alarm_q;
-  reg [31:0] slice_alarm_q;
-  reg [31:0] eye_cfg_q;
-  reg [31:0] irq_enable_q;
-
   wire glb_wr = wr_en & ~wr_in_lanes & ~wr_in_eye;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      train_cfg_q    <= RST_TRAIN_CFG;
-      timing_q       <= RST_TIMING;
-      refresh_q      <= RST_REFRESH;
-      phyupd_q       <= RST_PHYUPD;
-      phyupd_time_q  <= RST_PHYUPD_TIME;
-      term_q         <= RST_TERM;
-      retrain_q      <= RST_RETRAIN;
-      sweep_q        <= RST_SWEEP;
-      span_q         <= RST_SPAN;
-      pattern_q      <= 32'd0;
-      victim_q       <= 32'd0;
-      restore_gate_q <= 32'd0;
-      track_q        <= RST_TRACK;
-      verify_q       <= RST_VERIFY;
-      mon_cfg_q      <= RST_MON_CFG;
-      lane_alarm_q   <= RST_LANE_ALARM;
-      slice_alarm_q  <= RST_SLICE_ALARM;
-      eye_cfg_q      <= 32'd0;
-      irq_enable_q   <= 32'd0;
-    end else if (glb_wr) begin
-      case (wr_addr_q)
-        A_TRAIN_CFG:    train_cfg_q <= pwdata & M_TRAIN_CFG;
-        A_TIMING:       timing_q <= pwdata & M_TIMING;
-        A_REFRESH:      refresh_q <= pwdata & M_REFRESH;
-        A_PHYUPD:       phyupd_q <= pwdata & M_PHYUPD;
-        A_PHYUPD_TIME:  phyupd_time_q <= pwdata & M_PHYUPD_TIME;
-        A_TERM:         term_q <= pwdata & M_TERM;
-        A_RETRAIN:      retrain_q <= pwdata & M_RETRAIN;
-        A_SWEEP:        sweep_q <= pwdata & M_SWEEP;
-        A_SPAN:         span_q <= pwdata & M_SPAN;
-        A_PATTERN:      pattern_q <= pwdata & M_PATTERN;
-        A_VICTIM:       victim_q <= pwdata & M_VICTIM;
-        A_RESTORE_GATE: restore_gate_q <= pwdata & M_GATE;
-        A_TRACK:        track_q <= pwdata & M_TRACK;
-        A_VERIFY:       verify_q <= pwdata & M_VERIFY;
-        A_MON_CFG:      mon_cfg_q <= pwdata & M_MON_CFG;
-        A_LANE_ALARM:   lane_alarm_q <= pwdata & M_ALARM_LEVEL;
-        A_SLICE_ALARM:  slice_alarm_q <= pwdata & M_ALARM_LEVEL;
-        A_EYE_CFG:      eye_cfg_q <= pwdata & M_EYE_CFG;
-        A_IRQ_ENABLE:   irq_enable_q <= pwdata & M_IRQ;
-        default:        ;
-      endcase
+  // Timing and refresh writes with a field out of range are refused
+  wire [3:0] wr_cmd_delay = pwdata[3:0];
+  wire [4:0] wr_rl = pwdata[8:4];
+  wire [3:0] wr_wl = pwdata[15:12];
+  wire [3:0] wr_wcrcl = pwdata[19:16];
+  wire [4:0] wr_wrlat_sum = {1'b0, wr_cmd_delay} + {1'b0, wr_wl};
+
+  wire timing_ok = (wr_cmd_delay >= TIMING_DELAY_MIN) && (wr_cmd_delay <= TIMING_DELAY_MAX) &&
+                   (wr_rl >= TIMING_RL_MIN) && (wr_rl <= TIMING_RL_MAX) &&
+                   (wr_wl >= TIMING_WL_MIN) && (wr_wl <= TIMING_WL_MAX) &&
+                   (wr_wcrcl >= TIMING_WL_MIN) && (wr_wcrcl <= TIMING_WL_MAX) &&
+                   (wr_wrlat_sum >= WR_PATH[4:0]);
+  wire refresh_ok = (pwdata[15:0] != 16'd0) && (pwdata[31:16] != 16'd0);
+
+  // Only the writable bits are flops, so no register holds a constant. The
+  // words are listed from the last to the first.
+  localparam integer CFG_N = 19;
+  localparam integer C_TRAIN_CFG = 0;
+  localparam integer C_TIMING = 1;
+  localparam integer C_REFRESH = 2;
+  localparam integer C_PHYUPD = 3;
+  localparam integer C_PHYUPD_TIME = 4;
+  localparam integer C_TERM = 5;
+  localparam integer C_RETRAIN = 6;
+  localparam integer C_SWEEP = 7;
+  localparam integer C_SPAN = 8;
+  localparam integer C_PATTERN = 9;
+  localparam integer C_VICTIM = 10;
+  localparam integer C_RESTORE_GATE = 11;
+  localparam integer C_TRACK = 12;
+  localparam integer C_VERIFY = 13;
+  localparam integer C_MON_CFG = 14;
+  localparam integer C_LANE_ALARM = 15;
+  localparam integer C_SLICE_ALARM = 16;
+  localparam integer C_EYE_CFG = 17;
+  localparam integer C_IRQ_ENABLE = 18;
+
+  localparam [CFG_N*16-1:0] CFG_ADDR = {
+    A_IRQ_ENABLE,
+    A_EYE_CFG,
+    A_SLICE_ALARM,
+    A_LANE_ALARM,
+    A_MON_CFG,
+    A_VERIFY,
+    A_TRACK,
+    A_RESTORE_GATE,
+    A_VICTIM,
+    A_PATTERN,
+    A_SPAN,
+    A_SWEEP,
+    A_RETRAIN,
+    A_TERM,
+    A_PHYUPD_TIME,
+    A_PHYUPD,
+    A_REFRESH,
+    A_TIMING,
+    A_TRAIN_CFG
+  };
+
+  localparam [CFG_N*32-1:0] CFG_MASK = {
+    M_IRQ,
+    M_EYE_CFG,
+    M_ALARM_LEVEL,
+    M_ALARM_LEVEL,
+    M_MON_CFG,
+    M_VERIFY,
+    M_TRACK,
+    M_GATE,
+    M_VICTIM,
+    M_PATTERN,
+    M_SPAN,
+    M_SWEEP,
+    M_RETRAIN,
+    M_TERM,
+    M_PHYUPD_TIME,
+    M_PHYUPD,
+    M_REFRESH,
+    M_TIMING,
+    M_TRAIN_CFG
+  };
+
+  localparam [CFG_N*32-1:0] CFG_RESET = {
+    32'd0,
+    32'd0,
+    RST_SLICE_ALARM,
+    RST_LANE_ALARM,
+    RST_MON_CFG,
+    RST_VERIFY,
+    RST_TRACK,
+    32'd0,
+    32'd0,
+    32'd0,
+    RST_SPAN,
+    RST_SWEEP,
+    RST_RETRAIN,
+    RST_TERM,
+    RST_PHYUPD_TIME,
+    RST_PHYUPD,
+    RST_REFRESH,
+    RST_TIMING,
+    RST_TRAIN_CFG
+  };
+
+  wire [CFG_N*32-1:0] cfg_word;
+
+  genvar gw, gb;
+  generate
+    for (gw = 0; gw < CFG_N; gw = gw + 1) begin : g_cfg
+      wire accept = (gw == C_TIMING) ? timing_ok : (gw == C_REFRESH) ? refresh_ok : 1'b1;
+      wire write = glb_wr && (wr_addr_q == CFG_ADDR[gw*16+:16]) && accept;
+
+      for (gb = 0; gb < 32; gb = gb + 1) begin : g_bit
+        if (CFG_MASK[gw*32+gb]) begin : g_flop
+          reg bit_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              bit_q <= CFG_RESET[gw*32+gb];
+            end else if (write) begin
+              bit_q <= pwdata[gb];
+            end
+          end
+
+          assign cfg_word[gw*32+gb] = bit_q;
+        end else begin : g_zero
+          assign cfg_word[gw*32+gb] = 1'b0;
+        end
+      end
     end
-  end
+  endgenerate
+
+  wire [31:0] train_cfg_q = cfg_word[C_TRAIN_CFG*32+:32];
+  wire [31:0] timing_q = cfg_word[C_TIMING*32+:32];
+  wire [31:0] refresh_q = cfg_word[C_REFRESH*32+:32];
+  wire [31:0] phyupd_q = cfg_word[C_PHYUPD*32+:32];
+  wire [31:0] phyupd_time_q = cfg_word[C_PHYUPD_TIME*32+:32];
+  wire [31:0] term_q = cfg_word[C_TERM*32+:32];
+  wire [31:0] retrain_q = cfg_word[C_RETRAIN*32+:32];
+  wire [31:0] sweep_q = cfg_word[C_SWEEP*32+:32];
+  wire [31:0] span_q = cfg_word[C_SPAN*32+:32];
+  wire [31:0] pattern_q = cfg_word[C_PATTERN*32+:32];
+  wire [31:0] victim_q = cfg_word[C_VICTIM*32+:32];
+  wire [31:0] restore_gate_q = cfg_word[C_RESTORE_GATE*32+:32];
+  wire [31:0] track_q = cfg_word[C_TRACK*32+:32];
+  wire [31:0] verify_q = cfg_word[C_VERIFY*32+:32];
+  wire [31:0] mon_cfg_q = cfg_word[C_MON_CFG*32+:32];
+  wire [31:0] lane_alarm_q = cfg_word[C_LANE_ALARM*32+:32];
+  wire [31:0] slice_alarm_q = cfg_word[C_SLICE_ALARM*32+:32];
+  wire [31:0] eye_cfg_q = cfg_word[C_EYE_CFG*32+:32];
+  wire [31:0] irq_enable_q = cfg_word[C_IRQ_ENABLE*32+:32];
 
   // Field outputs
   assign cfg_step_en       = train_cfg_q[8:1];
@@ -412,7 +514,7 @@ module pk_reg #(
   assign cfg_retrain_limit = retrain_q[3:0];
   assign cfg_bursts_pp     = sweep_q[3:0];
   assign cfg_pass_tol      = sweep_q[11:4];
-  assign cfg_min_width     = sweep_q[19:12];
+  assign cfg_min_width     = (sweep_q[19:12] == 8'd0) ? 8'd1 : sweep_q[19:12];
   assign cfg_half_level    = sweep_q[26:20];
   assign cfg_rd_span       = span_q[9:0];
   assign cfg_wr_span       = span_q[25:16];
@@ -445,12 +547,14 @@ module pk_reg #(
       reg_update_req    <= 1'b0;
       reg_eye_start     <= 1'b0;
       reg_mon_clear     <= 1'b0;
+      reg_eye_abort     <= 1'b0;
     end else begin
       reg_train_start   <= ctrl_wr & pwdata[0];
       reg_restore_start <= ctrl_wr & pwdata[1];
       reg_update_req    <= ctrl_wr & pwdata[2];
       reg_eye_start     <= ctrl_wr & pwdata[3] & (PK_EYESCAN_EN != 0);
       reg_mon_clear     <= ctrl_wr & pwdata[4];
+      reg_eye_abort     <= ctrl_wr & pwdata[5] & (PK_EYESCAN_EN != 0);
     end
   end
 
@@ -475,35 +579,89 @@ module pk_reg #(
     end
   end
 
-  reg [31:0] restore_rx_q[0:RXL-1];
-  reg [31:0] restore_tx_q[0:DQL-1];
+  // Restore values keep their fields only
+  reg [12:0] rs_rxph_q[0:RXL-1];
+  reg [ 6:0] rs_thu_q [0:RXL-1];
+  reg [ 6:0] rs_thl_q [0:RXL-1];
+  reg [ 9:0] rs_txph_q[0:DQL-1];
 
   genvar gl;
   generate
     for (gl = 0; gl < RXL; gl = gl + 1) begin : g_rs_rx
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          restore_rx_q[gl] <= {1'b0, PK_THL_RESET, 1'b0, PK_THU_RESET, 3'd0, PK_RXPH_RESET};
+          rs_rxph_q[gl] <= PK_RXPH_RESET;
+          rs_thu_q[gl]  <= PK_THU_RESET;
+          rs_thl_q[gl]  <= PK_THL_RESET;
         end else if (ln_wr && wr_lane_off == L_RESTORE_RX && wr_lane_idx == gl) begin
-          restore_rx_q[gl] <= pwdata & M_RESTORE_RX;
+          rs_rxph_q[gl] <= pwdata[12:0];
+          rs_thu_q[gl]  <= pwdata[22:16];
+          rs_thl_q[gl]  <= pwdata[30:24];
         end
       end
 
-      assign reg_rs_rxph[gl*13+:13] = restore_rx_q[gl][12:0];
-      assign reg_rs_thu[gl*7+:7]    = restore_rx_q[gl][22:16];
-      assign reg_rs_thl[gl*7+:7]    = restore_rx_q[gl][30:24];
+      assign reg_rs_rxph[gl*13+:13] = rs_rxph_q[gl];
+      assign reg_rs_thu[gl*7+:7]    = rs_thu_q[gl];
+      assign reg_rs_thl[gl*7+:7]    = rs_thl_q[gl];
     end
 
     for (gl = 0; gl < DQL; gl = gl + 1) begin : g_rs_tx
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          restore_tx_q[gl] <= {22'd0, PK_TXPH_RESET};
+          rs_txph_q[gl] <= PK_TXPH_RESET;
         end else if (ln_wr && wr_lane_off == L_RESTORE_TX && wr_lane_idx == gl) begin
-          restore_tx_q[gl] <= pwdata & M_RESTORE_TX;
+          rs_txph_q[gl] <= pwdata[9:0];
         end
       end
 
-      assign reg_rs_txph[gl*10+:10] = restore_tx_q[gl][9:0];
+      assign reg_rs_txph[gl*10+:10] = rs_txph_q[gl];
+    end
+  endgenerate
+
+  // Restored eye edges, used by a lane whose training step has not run
+  // since reset
+  reg [12:0] rs_edge_rx_lo_q[0:RXL-1];
+  reg [12:0] rs_edge_rx_hi_q[0:RXL-1];
+  reg [27:0] rs_edge_thr_q  [0:RXL-1];
+  reg [ 9:0] rs_edge_tx_lo_q[0:DQL-1];
+  reg [ 9:0] rs_edge_tx_hi_q[0:DQL-1];
+
+  generate
+    for (gl = 0; gl < RXL; gl = gl + 1) begin : g_rs_edge_rx
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rs_edge_rx_lo_q[gl] <= 13'd0;
+          rs_edge_rx_hi_q[gl] <= 13'd0;
+          rs_edge_thr_q[gl]   <= 28'd0;
+        end else if (ln_wr && wr_lane_off == L_EDGE_RX && wr_lane_idx == gl) begin
+          rs_edge_rx_lo_q[gl] <= pwdata[12:0];
+          rs_edge_rx_hi_q[gl] <= pwdata[28:16];
+        end else if (ln_wr && wr_lane_off == L_EDGE_THR && wr_lane_idx == gl) begin
+          rs_edge_thr_q[gl] <= {pwdata[30:24], pwdata[22:16], pwdata[14:8], pwdata[6:0]};
+        end
+      end
+
+      assign reg_rs_edge_rx_lo[gl*13+:13] = rs_edge_rx_lo_q[gl];
+      assign reg_rs_edge_rx_hi[gl*13+:13] = rs_edge_rx_hi_q[gl];
+      assign reg_rs_edge_up_lo[gl*7+:7]   = rs_edge_thr_q[gl][6:0];
+      assign reg_rs_edge_up_hi[gl*7+:7]   = rs_edge_thr_q[gl][13:7];
+      assign reg_rs_edge_lo_lo[gl*7+:7]   = rs_edge_thr_q[gl][20:14];
+      assign reg_rs_edge_lo_hi[gl*7+:7]   = rs_edge_thr_q[gl][27:21];
+    end
+
+    for (gl = 0; gl < DQL; gl = gl + 1) begin : g_rs_edge_tx
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rs_edge_tx_lo_q[gl] <= 10'd0;
+          rs_edge_tx_hi_q[gl] <= 10'd0;
+        end else if (ln_wr && wr_lane_off == L_EDGE_TX && wr_lane_idx == gl) begin
+          rs_edge_tx_lo_q[gl] <= pwdata[9:0];
+          rs_edge_tx_hi_q[gl] <= pwdata[25:16];
+        end
+      end
+
+      assign reg_rs_edge_tx_lo[gl*10+:10] = rs_edge_tx_lo_q[gl];
+      assign reg_rs_edge_tx_hi[gl*10+:10] = rs_edge_tx_hi_q[gl];
     end
   endgenerate
 
@@ -559,9 +717,10 @@ module pk_reg #(
   // ==========================================================================
   // Published latencies
   // ==========================================================================
-  wire [ 5:0] wrlat_sum = {2'd0, cfg_cmd_delay} + {2'd0, cfg_wl};
-  wire [ 3:0] wrlat_dif = wrlat_sum[3:0] - WR_PATH[3:0];
-  wire [ 3:0] wrlat = (wrlat_sum >= WR_PATH[5:0]) ? wrlat_dif : 4'd0;
+  // TIMING refuses a sum below the write path, so the difference is never
+  // negative
+  wire [ 3:0] wrlat_sum = cfg_cmd_delay + cfg_wl;
+  wire [ 3:0] wrlat = wrlat_sum - WR_PATH[3:0];
   wire [ 6:0] rdlat = {3'd0, cfg_cmd_delay} + {1'b0, upd_gate} + RDOUT_LAT[6:0];
 
   // ==========================================================================
@@ -619,6 +778,7 @@ module pk_reg #(
       A_CRC_WR0: glb_rdata = mon_crc_wr_total0;
       A_CRC_WR1: glb_rdata = mon_crc_wr_total1;
       A_EYE_CFG: glb_rdata = eye_cfg_q;
+      A_EYE_STATUS: glb_rdata = {16'd0, eye_status};
       A_LANE_PASS: glb_rdata = {14'd0, seq_lane_pass};
       A_LANE_DEAD: glb_rdata = {14'd0, seq_lane_dead};
       A_LANE_CLAMP: glb_rdata = {14'd0, dft_clamp};
@@ -696,7 +856,7 @@ module pk_reg #(
         sel_edge_up_hi  = thr_edge_up_hi[li*7+:7];
         sel_edge_lo_lo  = thr_edge_lo_lo[li*7+:7];
         sel_edge_lo_hi  = thr_edge_lo_hi[li*7+:7];
-        sel_restore_rx  = restore_rx_q[li];
+        sel_restore_rx  = {1'b0, rs_thl_q[li], 1'b0, rs_thu_q[li], 3'd0, rs_rxph_q[li]};
         sel_illegal     = mon_ill_total[li*32+:32];
         sel_window      = mon_win_lane[li*16+:16];
         sel_fail_step   = seq_fail_step[li*4+:4];
@@ -714,7 +874,7 @@ module pk_reg #(
         sel_prev_txph   = upd_prev_txph[li*10+:10];
         sel_edge_tx_lo  = tim_edge_tx_lo[li*10+:10];
         sel_edge_tx_hi  = tim_edge_tx_hi[li*10+:10];
-        sel_restore_tx  = restore_tx_q[li];
+        sel_restore_tx  = {22'd0, rs_txph_q[li]};
       end
     end
   end
@@ -760,10 +920,13 @@ module pk_reg #(
   reg         eye_ok_q;
   reg         eye_sel_q;
 
+  // Only a read during a scan is an error. A build without the scanner
+  // reads the window as zero.
   wire        eye_en = (PK_EYESCAN_EN != 0);
-  wire        eye_ok = in_eye & eye_en & ~eye_busy;
+  wire        eye_ok = in_eye & ~(eye_busy & ~pwrite);
+  wire        eye_read = in_eye & eye_en & ~eye_busy & ~pwrite;
 
-  assign reg_eye_rd   = setup_ph & ~pwrite & eye_ok;
+  assign reg_eye_rd   = setup_ph & eye_read;
   assign reg_eye_addr = paddr[12:2];
 
   always @(posedge clk or negedge rst_n) begin
@@ -784,7 +947,7 @@ module pk_reg #(
       in_lanes_q  <= in_lanes;
       in_eye_q    <= in_eye;
       eye_ok_q    <= eye_ok;
-      eye_sel_q   <= in_eye & eye_ok & ~pwrite;
+      eye_sel_q   <= eye_read;
     end
   end
 

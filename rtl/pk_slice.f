@@ -35,6 +35,7 @@ pk_pat_mrw.v
 // Threshold calibration
 pk_thr.v
 pk_thr_cnt.v
+pk_thr_edge.v
 pk_thr_run.v
 pk_thr_sweep.v
 
@@ -53,7 +54,9 @@ pk_mon_win.v
 
 // Drift tracker
 pk_dft.v
+pk_dft_edge.v
 pk_dft_ctl.v
+pk_dft_point.v
 pk_dft_lane.v
 
 // Update controller
@@ -66,4 +69,5 @@ pk_upd_store.v
 pk_reg.v
 
 // Top
+pk_glue.v
 pk_slice.v

@@ -65,15 +65,14 @@ module pk_slice #(
   localparam integer DQL = PK_DQ_LANES;
 
   // ==========================================================================
-  // Reset
+  // Reset and registered DFI inputs
   // ==========================================================================
-  wire rst_n;
-
-  pk_rst_sync u_rst_sync (
-      .clk      (pk_clk),
-      .rst_in_n (pk_rst_n),
-      .rst_out_n(rst_n)
-  );
+  wire              rst_n;
+  wire              dfi_cmd_valid_q;
+  wire [       2:0] dfi_cmd_op_q;
+  wire [      31:0] dfi_cmd_addr_q;
+  wire              dfi_rddata_en_q;
+  wire              dfi_wrdata_en_q;
 
   // ==========================================================================
   // Inter-unit wires
@@ -124,6 +123,7 @@ module pk_slice #(
   wire              reg_update_req;
   wire              reg_eye_start;
   wire              reg_mon_clear;
+  wire              reg_eye_abort;
 
   // Software overrides and restore values
   wire [       4:0] reg_ov_lane;
@@ -227,6 +227,14 @@ module pk_slice #(
   wire [RXL*7-1:0] thr_edge_lo_lo, thr_edge_lo_hi;
   wire [RXL*13-1:0] tim_edge_rx_lo, tim_edge_rx_hi;
   wire [DQL*10-1:0] tim_edge_tx_lo, tim_edge_tx_hi;
+  wire [RXL*7-1:0] reg_rs_edge_up_lo, reg_rs_edge_up_hi;
+  wire [RXL*7-1:0] reg_rs_edge_lo_lo, reg_rs_edge_lo_hi;
+  wire [RXL*13-1:0] reg_rs_edge_rx_lo, reg_rs_edge_rx_hi;
+  wire [DQL*10-1:0] reg_rs_edge_tx_lo, reg_rs_edge_tx_hi;
+  wire [RXL*7-1:0] trk_edge_up_lo, trk_edge_up_hi;
+  wire [RXL*7-1:0] trk_edge_lo_lo, trk_edge_lo_hi;
+  wire [RXL*13-1:0] trk_edge_rx_lo, trk_edge_rx_hi;
+  wire [DQL*10-1:0] trk_edge_tx_lo, trk_edge_tx_hi;
 
   // Drift tracker
   wire dft_gap_done;
@@ -269,6 +277,9 @@ module pk_slice #(
 
   // Eye scanner status
   wire              eye_busy;
+  wire              eye_accept;
+  wire              eye_irq;
+  wire [      15:0] eye_status;
 
   // Termination from the registers
   wire [   RXL-1:0] afe_term_en_cfg;
@@ -334,6 +345,7 @@ module pk_slice #(
       .reg_update_req   (reg_update_req),
       .reg_eye_start    (reg_eye_start),
       .reg_mon_clear    (reg_mon_clear),
+      .reg_eye_abort    (reg_eye_abort),
       .reg_ov_lane      (reg_ov_lane),
       .reg_ov_we_rx     (reg_ov_we_rx),
       .reg_ov_we_tx     (reg_ov_we_tx),
@@ -347,7 +359,8 @@ module pk_slice #(
       .reg_eye_addr     (reg_eye_addr),
       .eye_rd_data      (eye_rd_data),
       .eye_busy         (eye_busy),
-      .eye_done         (eye_done),
+      .eye_done         (eye_irq),
+      .eye_status       (eye_status),
       .seq_init_complete(seq_init_complete),
       .seq_train_active (seq_train_active),
       .seq_step         (seq_step),
@@ -378,14 +391,22 @@ module pk_slice #(
       .upd_evt          (upd_evt),
       .thr_off_up       (thr_off_up),
       .thr_off_lo       (thr_off_lo),
-      .thr_edge_up_lo   (thr_edge_up_lo),
-      .thr_edge_up_hi   (thr_edge_up_hi),
-      .thr_edge_lo_lo   (thr_edge_lo_lo),
-      .thr_edge_lo_hi   (thr_edge_lo_hi),
-      .tim_edge_rx_lo   (tim_edge_rx_lo),
-      .tim_edge_rx_hi   (tim_edge_rx_hi),
-      .tim_edge_tx_lo   (tim_edge_tx_lo),
-      .tim_edge_tx_hi   (tim_edge_tx_hi),
+      .thr_edge_up_lo   (trk_edge_up_lo),
+      .thr_edge_up_hi   (trk_edge_up_hi),
+      .thr_edge_lo_lo   (trk_edge_lo_lo),
+      .thr_edge_lo_hi   (trk_edge_lo_hi),
+      .tim_edge_rx_lo   (trk_edge_rx_lo),
+      .tim_edge_rx_hi   (trk_edge_rx_hi),
+      .tim_edge_tx_lo   (trk_edge_tx_lo),
+      .tim_edge_tx_hi   (trk_edge_tx_hi),
+      .reg_rs_edge_up_lo(reg_rs_edge_up_lo),
+      .reg_rs_edge_up_hi(reg_rs_edge_up_hi),
+      .reg_rs_edge_lo_lo(reg_rs_edge_lo_lo),
+      .reg_rs_edge_lo_hi(reg_rs_edge_lo_hi),
+      .reg_rs_edge_rx_lo(reg_rs_edge_rx_lo),
+      .reg_rs_edge_rx_hi(reg_rs_edge_rx_hi),
+      .reg_rs_edge_tx_lo(reg_rs_edge_tx_lo),
+      .reg_rs_edge_tx_hi(reg_rs_edge_tx_hi),
       .mon_ill_total    (mon_ill_total),
       .mon_crc_rd_total0(mon_crc_rd_total0),
       .mon_crc_rd_total1(mon_crc_rd_total1),
@@ -403,32 +424,26 @@ module pk_slice #(
   );
 
   // ==========================================================================
-  // DFI command input register
+  // Reset synchronizer, DFI input register and termination
   // ==========================================================================
-  // Every DFI command and its enables are registered before the command
-  // path, so no controller input reaches deep logic in its own clock. The
-  // write data keeps its own input register in the codec.
-  reg        dfi_cmd_valid_q;
-  reg [ 2:0] dfi_cmd_op_q;
-  reg [31:0] dfi_cmd_addr_q;
-  reg        dfi_rddata_en_q;
-  reg        dfi_wrdata_en_q;
-
-  always @(posedge pk_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dfi_cmd_valid_q <= 1'b0;
-      dfi_cmd_op_q    <= PK_OP_NOP;
-      dfi_cmd_addr_q  <= 32'd0;
-      dfi_rddata_en_q <= 1'b0;
-      dfi_wrdata_en_q <= 1'b0;
-    end else begin
-      dfi_cmd_valid_q <= dfi_cmd_valid;
-      dfi_cmd_op_q    <= dfi_cmd_op;
-      dfi_cmd_addr_q  <= dfi_cmd_addr;
-      dfi_rddata_en_q <= dfi_rddata_en;
-      dfi_wrdata_en_q <= dfi_wrdata_en;
-    end
-  end
+  pk_glue u_glue (
+      .pk_clk         (pk_clk),
+      .pk_rst_n       (pk_rst_n),
+      .dfi_cmd_valid  (dfi_cmd_valid),
+      .dfi_cmd_op     (dfi_cmd_op),
+      .dfi_cmd_addr   (dfi_cmd_addr),
+      .dfi_rddata_en  (dfi_rddata_en),
+      .dfi_wrdata_en  (dfi_wrdata_en),
+      .afe_term_en_cfg(afe_term_en_cfg),
+      .thr_term_force (thr_term_force),
+      .afe_term_en    (afe_term_en),
+      .rst_n          (rst_n),
+      .dfi_cmd_valid_q(dfi_cmd_valid_q),
+      .dfi_cmd_op_q   (dfi_cmd_op_q),
+      .dfi_cmd_addr_q (dfi_cmd_addr_q),
+      .dfi_rddata_en_q(dfi_rddata_en_q),
+      .dfi_wrdata_en_q(dfi_wrdata_en_q)
+  );
 
   // ==========================================================================
   // Training sequencer and command path
@@ -659,8 +674,6 @@ module pk_slice #(
       .thr_edge_lo_hi (thr_edge_lo_hi)
   );
 
-  assign afe_term_en = afe_term_en_cfg | {RXL{thr_term_force}};
-
   // ==========================================================================
   // Timing training
   // ==========================================================================
@@ -681,6 +694,7 @@ module pk_slice #(
       .cfg_rd_span    (cfg_rd_span),
       .cfg_wr_span    (cfg_wr_span),
       .cfg_rl         (cfg_rl),
+      .cfg_wl         (cfg_wl),
       .cfg_cmd_delay  (cfg_cmd_delay),
       .aln_busy       (aln_busy),
       .aln_rx_valid   (aln_rx_valid),
@@ -725,48 +739,62 @@ module pk_slice #(
   generate
     if (PK_EYESCAN_EN != 0) begin : g_eye
       pk_eye u_eye (
-          .clk            (pk_clk),
-          .rst_n          (rst_n),
-          .own            (seq_owner == PK_OWN_EYE),
-          .seq_start      (seq_eye_start),
-          .seq_abort      (seq_abort),
-          .eye_done       (eye_done),
-          .eye_busy       (eye_busy),
-          .cfg_settle     (cfg_settle),
-          .cfg_eye_lane   (cfg_eye_lane),
-          .cfg_eye_lower  (cfg_eye_lower),
-          .cfg_eye_bursts (cfg_eye_bursts),
-          .aln_busy       (aln_busy),
-          .pat_mode_done  (pat_mode_done),
-          .pat_res_valid  (pat_res_valid),
-          .pat_res_up_err (pat_res_up_err),
-          .pat_res_lo_err (pat_res_lo_err),
-          .upd_live_rxph  (upd_live_rxph),
-          .upd_live_thu   (upd_live_thu),
-          .upd_live_thl   (upd_live_thl),
-          .eye_cmd_valid  (eye_cmd_valid),
-          .eye_cmd_op     (eye_cmd_op),
-          .eye_cmd_addr   (eye_cmd_addr),
-          .eye_cmd_ready  (eye_cmd_ready),
-          .eye_pat_valid  (eye_pat_valid),
-          .eye_pat_mode   (eye_pat_mode),
-          .eye_prb_rxph   (eye_prb_rxph),
-          .eye_prb_rxph_en(eye_prb_rxph_en),
-          .eye_prb_thu    (eye_prb_thu),
-          .eye_prb_thu_en (eye_prb_thu_en),
-          .eye_prb_thl    (eye_prb_thl),
-          .eye_prb_thl_en (eye_prb_thl_en),
-          .reg_eye_rd     (reg_eye_rd),
-          .reg_eye_addr   (reg_eye_addr),
-          .eye_rd_data    (eye_rd_data)
+          .clk              (pk_clk),
+          .rst_n            (rst_n),
+          .own              (seq_owner == PK_OWN_EYE),
+          .seq_start        (seq_eye_start),
+          .seq_abort        (seq_abort),
+          .eye_done         (eye_done),
+          .eye_busy         (eye_busy),
+          .reg_eye_start    (reg_eye_start),
+          .reg_eye_abort    (reg_eye_abort),
+          .seq_init_complete(seq_init_complete),
+          .seq_lane_dead    (seq_lane_dead),
+          .upd_retrain_state(upd_retrain_state),
+          .eye_accept       (eye_accept),
+          .eye_irq          (eye_irq),
+          .eye_status       (eye_status),
+          .cfg_settle       (cfg_settle),
+          .cfg_cmd_delay    (cfg_cmd_delay),
+          .cfg_rl           (cfg_rl),
+          .cfg_eye_lane     (cfg_eye_lane),
+          .cfg_eye_lower    (cfg_eye_lower),
+          .cfg_eye_bursts   (cfg_eye_bursts),
+          .aln_busy         (aln_busy),
+          .pat_mode_done    (pat_mode_done),
+          .pat_res_valid    (pat_res_valid),
+          .pat_res_up_err   (pat_res_up_err),
+          .pat_res_lo_err   (pat_res_lo_err),
+          .upd_live_rxph    (upd_live_rxph),
+          .upd_live_thu     (upd_live_thu),
+          .upd_live_thl     (upd_live_thl),
+          .eye_cmd_valid    (eye_cmd_valid),
+          .eye_cmd_op       (eye_cmd_op),
+          .eye_cmd_addr     (eye_cmd_addr),
+          .eye_cmd_ready    (eye_cmd_ready),
+          .eye_pat_valid    (eye_pat_valid),
+          .eye_pat_mode     (eye_pat_mode),
+          .eye_prb_rxph     (eye_prb_rxph),
+          .eye_prb_rxph_en  (eye_prb_rxph_en),
+          .eye_prb_thu      (eye_prb_thu),
+          .eye_prb_thu_en   (eye_prb_thu_en),
+          .eye_prb_thl      (eye_prb_thl),
+          .eye_prb_thl_en   (eye_prb_thl_en),
+          .reg_eye_rd       (reg_eye_rd),
+          .reg_eye_addr     (reg_eye_addr),
+          .eye_rd_data      (eye_rd_data)
       );
     end else begin : g_no_eye
       // Scanner inputs have no reader in this build
       wire unused_eye = ^{cfg_eye_lane, cfg_eye_lower, cfg_eye_bursts, reg_eye_rd,
-                          reg_eye_addr, seq_eye_start, eye_cmd_ready};
+                          reg_eye_addr, seq_eye_start, eye_cmd_ready, reg_eye_start,
+                          reg_eye_abort};
 
       assign eye_done        = 1'b0;
       assign eye_busy        = 1'b0;
+      assign eye_accept      = 1'b0;
+      assign eye_irq         = 1'b0;
+      assign eye_status      = 16'd0;
       assign eye_cmd_valid   = 1'b0;
       assign eye_cmd_op      = PK_OP_NOP;
       assign eye_cmd_addr    = 32'd0;
@@ -817,6 +845,33 @@ module pk_slice #(
   // ==========================================================================
   // Drift tracker
   // ==========================================================================
+  pk_dft_edge u_dft_edge (
+      .thr_edge_up_lo   (thr_edge_up_lo),
+      .thr_edge_up_hi   (thr_edge_up_hi),
+      .thr_edge_lo_lo   (thr_edge_lo_lo),
+      .thr_edge_lo_hi   (thr_edge_lo_hi),
+      .tim_edge_rx_lo   (tim_edge_rx_lo),
+      .tim_edge_rx_hi   (tim_edge_rx_hi),
+      .tim_edge_tx_lo   (tim_edge_tx_lo),
+      .tim_edge_tx_hi   (tim_edge_tx_hi),
+      .reg_rs_edge_up_lo(reg_rs_edge_up_lo),
+      .reg_rs_edge_up_hi(reg_rs_edge_up_hi),
+      .reg_rs_edge_lo_lo(reg_rs_edge_lo_lo),
+      .reg_rs_edge_lo_hi(reg_rs_edge_lo_hi),
+      .reg_rs_edge_rx_lo(reg_rs_edge_rx_lo),
+      .reg_rs_edge_rx_hi(reg_rs_edge_rx_hi),
+      .reg_rs_edge_tx_lo(reg_rs_edge_tx_lo),
+      .reg_rs_edge_tx_hi(reg_rs_edge_tx_hi),
+      .trk_edge_up_lo   (trk_edge_up_lo),
+      .trk_edge_up_hi   (trk_edge_up_hi),
+      .trk_edge_lo_lo   (trk_edge_lo_lo),
+      .trk_edge_lo_hi   (trk_edge_lo_hi),
+      .trk_edge_rx_lo   (trk_edge_rx_lo),
+      .trk_edge_rx_hi   (trk_edge_rx_hi),
+      .trk_edge_tx_lo   (trk_edge_tx_lo),
+      .trk_edge_tx_hi   (trk_edge_tx_hi)
+  );
+
   generate
     if (PK_TRACKER_EN != 0) begin : g_dft
       pk_dft u_dft (
@@ -831,6 +886,10 @@ module pk_slice #(
           .dft_gap_done    (dft_gap_done),
           .cfg_trk_en      (cfg_trk_en),
           .cfg_settle      (cfg_settle),
+          .cfg_cmd_delay   (cfg_cmd_delay),
+          .cfg_rl          (cfg_rl),
+          .cfg_wl          (cfg_wl),
+          .cfg_wcrcl       (cfg_wcrcl),
           .cfg_trk_hyst    (cfg_trk_hyst),
           .cfg_trk_margin  (cfg_trk_margin),
           .cfg_trk_floor   (cfg_trk_floor),
@@ -853,14 +912,14 @@ module pk_slice #(
           .upd_prev_thu    (upd_prev_thu),
           .upd_prev_thl    (upd_prev_thl),
           .upd_prev_txph   (upd_prev_txph),
-          .thr_edge_up_lo  (thr_edge_up_lo),
-          .thr_edge_up_hi  (thr_edge_up_hi),
-          .thr_edge_lo_lo  (thr_edge_lo_lo),
-          .thr_edge_lo_hi  (thr_edge_lo_hi),
-          .tim_edge_rx_lo  (tim_edge_rx_lo),
-          .tim_edge_rx_hi  (tim_edge_rx_hi),
-          .tim_edge_tx_lo  (tim_edge_tx_lo),
-          .tim_edge_tx_hi  (tim_edge_tx_hi),
+          .thr_edge_up_lo  (trk_edge_up_lo),
+          .thr_edge_up_hi  (trk_edge_up_hi),
+          .thr_edge_lo_lo  (trk_edge_lo_lo),
+          .thr_edge_lo_hi  (trk_edge_lo_hi),
+          .tim_edge_rx_lo  (trk_edge_rx_lo),
+          .tim_edge_rx_hi  (trk_edge_rx_hi),
+          .tim_edge_tx_lo  (trk_edge_tx_lo),
+          .tim_edge_tx_hi  (trk_edge_tx_hi),
           .dft_cmd_valid   (dft_cmd_valid),
           .dft_cmd_op      (dft_cmd_op),
           .dft_cmd_addr    (dft_cmd_addr),
@@ -958,6 +1017,7 @@ module pk_slice #(
       .seq_init_complete(seq_init_complete),
       .seq_train_active (seq_train_active),
       .seq_retrain_done (seq_retrain_done),
+      .seq_gap_start    (seq_gap_start),
       .seq_gap_active   (seq_gap_active),
       .seq_lane_dead    (seq_lane_dead),
       .seq_restore      (reg_restore_start),
@@ -968,7 +1028,7 @@ module pk_slice #(
       .mon_all_clear    (mon_all_clear),
       .reg_update_req   (reg_update_req),
       .reg_train_start  (reg_train_start),
-      .reg_eye_start    (reg_eye_start),
+      .reg_eye_start    (eye_accept),
       .reg_ov_lane      (reg_ov_lane),
       .reg_ov_we_rx     (reg_ov_we_rx),
       .reg_ov_we_tx     (reg_ov_we_tx),

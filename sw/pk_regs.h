@@ -39,6 +39,7 @@
 #define PK_REG_CRC_WR0       0x009Cu
 #define PK_REG_CRC_WR1       0x00A0u
 #define PK_REG_EYE_CFG       0x00C0u
+#define PK_REG_EYE_STATUS    0x00C4u
 #define PK_REG_LANE_PASS     0x00E0u
 #define PK_REG_LANE_DEAD     0x00E4u
 #define PK_REG_LANE_CLAMP    0x00E8u
@@ -80,6 +81,7 @@
 #define PK_CTRL_UPDATE_REQ     (1u << 2)
 #define PK_CTRL_EYE_START      (1u << 3)
 #define PK_CTRL_MON_CLEAR      (1u << 4)
+#define PK_CTRL_EYE_ABORT      (1u << 5)
 
 #define PK_TRAIN_STEP_EN(n)    (1u << (n))
 #define PK_TRAIN_RESTART_LSB   12
@@ -91,6 +93,15 @@
 #define PK_STATUS_UPD_WINDOW    (1u << 8)
 #define PK_STATUS_RETRAIN_LSB   9
 #define PK_STATUS_EYE_BUSY      (1u << 11)
+
+#define PK_EYE_RESULT(v)        ((v) & 0x3u)
+#define PK_EYE_RESULT_NONE      0u
+#define PK_EYE_RESULT_COMPLETE  1u
+#define PK_EYE_RESULT_ABORTED   2u
+#define PK_EYE_RESULT_REFUSED   3u
+#define PK_EYE_PENDING          (1u << 4)
+#define PK_EYE_LANE(v)          (((v) >> 8) & 0x1Fu)
+#define PK_EYE_LOWER            (1u << 13)
 
 #define PK_IRQ_TRAIN_DONE      (1u << 0)
 #define PK_IRQ_DEAD_LANE       (1u << 1)
@@ -151,6 +162,15 @@
 #define PK_LN_RX_UPPER(v)      (((v) >> 16) & 0x7Fu)
 #define PK_LN_RX_LOWER(v)      (((v) >> 24) & 0x7Fu)
 #define PK_LN_TX_PHASE(v)      ((v) & 0x3FFu)
+
+/* Eye edges, written back before RESTORE_START */
+#define PK_LN_EDGE_RX_V(lo, hi) \
+  (((unsigned)(lo) & 0x1FFFu) | (((unsigned)(hi) & 0x1FFFu) << 16))
+#define PK_LN_EDGE_THR_V(up_lo, up_hi, lo_lo, lo_hi) \
+  (((unsigned)(up_lo) & 0x7Fu) | (((unsigned)(up_hi) & 0x7Fu) << 8) | \
+   (((unsigned)(lo_lo) & 0x7Fu) << 16) | (((unsigned)(lo_hi) & 0x7Fu) << 24))
+#define PK_LN_EDGE_TX_V(lo, hi) \
+  (((unsigned)(lo) & 0x3FFu) | (((unsigned)(hi) & 0x3FFu) << 16))
 
 #define PK_LN_STAT_PASS        (1u << 0)
 #define PK_LN_STAT_DEAD        (1u << 1)

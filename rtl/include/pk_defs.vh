@@ -153,3 +153,10 @@ localparam integer PK_LAT_RDOUT  = 5;
 // Widths of the slice gate delay and of per-burst error counts
 localparam integer PK_GATE_W     = 6;
 localparam integer PK_ERRCNT_W   = 6;
+
+// Drift tracker probe modes
+localparam [2:0] PK_DFT_MODE_NONE    = 3'd0;
+localparam [2:0] PK_DFT_MODE_LIMIT   = 3'd1;
+localparam [2:0] PK_DFT_MODE_PAIR    = 3'd2;
+localparam [2:0] PK_DFT_MODE_EDGE_LO = 3'd3;
+localparam [2:0] PK_DFT_MODE_EDGE_HI = 3'd4;
