@@ -1,12 +1,14 @@
-=====================================
+======================================
 Pathankot-PHY Slice Design Description
-=====================================
+======================================
 
 1 Structure
 ===========
 
 The slice is one synchronous block on ``pk_clk``. The top level ``pk_slice``
-holds only the reset synchronizer, the unit instances and their wiring. Every
+holds only the unit instances and their wiring. The reset synchronizer, the
+DFI command input register and the termination enable sit in the glue unit
+``pk_glue``, so layout can place them like any other unit. Every
 unit has a prefix that starts the names of the signals it drives, and
 pipeline registers carry a stage suffix (``_s1``, ``_s2``). The units are
 listed in the table below.
@@ -51,7 +53,10 @@ An engine offers a command on ``X_cmd_valid``, ``X_cmd_op`` and
 ``X_cmd_addr`` and holds it until ``X_cmd_ready``. The command is issued in
 the clock in which both are high. The sequencer raises ready only for the
 owner and only when no command of higher priority takes the clock. The order
-is controller, slice REF, pattern-register MRW, sequencer MRW, owner.
+is controller, slice REF, pattern-register MRW, sequencer MRW, owner. The
+slice issues at the head only in a clock in which a controller command there
+would break the bus rules, that is with ownership taken from the DFI clock
+before, so ``dfi_phyupd_ack`` reaches no ready signal in its own clock.
 
 For a WRTR issued in clock *i*, the sequencer pulses ``seq_txpat_req`` in
 clock *i* + CMD_DELAY + WL - 4 and the pattern engine drives ``pat_tx_valid``
@@ -92,7 +97,9 @@ An engine sets the pattern mode by holding ``X_pat_valid`` with
 ``X_pat_mode`` until ``pat_mode_done`` pulses. The pattern engine serves only
 the owner. It issues the MRW writes that the mode needs through its own
 command port, and pulses done once they are issued, so every RDTR issued after
-the pulse returns the new mode. A request for the current mode is done at once.
+the pulse returns the new mode. It offers at most one write in two clocks,
+because the next write is chosen in the clock after a take and not from the
+ready, which arrives late from the PHY-update acknowledge. A request for the current mode is done at once.
 
 The LOOP mode sets the DRAM's FIFO mode. Each WRTR then sends every DQ lane's
 next 40 trits of the pattern engine's own TX generator, and the checker
@@ -127,7 +134,9 @@ gate delay with ``tim_prb_gate_en``.
 A REF from the controller starts a refresh gap at its issue clock. The
 sequencer pulses ``seq_gap_start``, holds ``seq_gap_active`` and counts
 ``seq_gap_left`` down to the clock in which the controller may issue its next
-command. With tracking enabled the tracker owns the bus and the probes during
+command. A REF issued while the slice owns the bus reloads the count without
+``seq_gap_start``, so no engine uses that gap and the update controller does
+not count it as the verify gap of a swap. With tracking enabled the tracker owns the bus and the probes during
 the gap until it pulses ``dft_gap_done``. It must have restored every probe
 and framed every burst early enough that a controller burst issued when
 ``seq_gap_left`` reaches zero meets settled lanes.
@@ -229,16 +238,16 @@ WR              16, 17      WCRC frame clock
 The table below gives the codec's latencies for dfi_wrdata_en in clock t and a
 framed burst in clock f.
 
-=================================  ===============================================
-Output                             Clock
-=================================  ===============================================
-cod_tx_valid, cod_tx_sym           t + 3
-Write CRC pushed into the queue    end of t + 3 (usable by a WCRC frame from t + 4)
-cod_ill_valid, cod_ill_cnt         f + 2 (DATA and WCRC frames)
-cod_crc_valid (main result)        f + 5 (DATA, WCRC, and a collision on TRAIN)
-dfi_rddata_valid, _err, dfi_rddata f + 5
-cod_wq_err                         one clock after the overflow or underflow
-=================================  ===============================================
+====================================  ================================================
+Output                                Clock
+====================================  ================================================
+cod_tx_valid, cod_tx_sym              t + 3
+Write CRC pushed into the queue       end of t + 3 (usable by a WCRC frame from t + 4)
+cod_ill_valid, cod_ill_cnt            f + 2 (DATA and WCRC frames)
+cod_crc_valid (main result)           f + 5 (DATA, WCRC, and a collision on TRAIN)
+dfi_rddata_valid, _err, dfi_rddata    f + 5
+cod_wq_err                            one clock after the overflow or underflow
+====================================  ================================================
 
 A collision (aln_tag_err with aln_rx_valid) pops the write-CRC queue head. On a
 TRAIN frame it is reported as the frame's own result (write 1, fail 2'b11). On
@@ -266,37 +275,128 @@ alarm, and mon_retrain_req is low from clock d on. mon_all_clear rises after
 3.4 Drift tracker
 -----------------
 
-Refresh gaps follow a fixed cycle of four kinds: receive with the upper
-threshold, write, receive with the lower threshold, and write again. The
-tracker sets the gap's pattern mode while the reads issued before the REF
-drain, and issues no burst before every lane is idle, so a WRTR never meets a
-returning read and an RDTR never meets a write's CRC word.
+Refresh gaps alternate between receive and write gaps. A receive gap probes
+the read phase with one pair of points and both thresholds with another,
+because the upper and lower slicers err independently and the pattern
+checker counts their bit errors apart. A write gap probes the write phase.
+The tracker sets the gap's pattern mode while the reads issued before the
+REF drain, and changes no probe before every lane is idle. A WRTR likewise
+waits for every lane, so it never meets a returning read.
 
-Each gap first measures the live centre with two bursts: RDTR in PRBS mode in
-a receive gap, and WRTR then RDTR in LOOP mode in a write gap. A receive gap
-that follows a swap of any write phase measures the LOOP centre only, because
-those bursts cross the TX and RX settings of every DQ lane, and keeps its
-receive baseline. Only lanes whose live setting differs from previous are
-judged by the verify. Until a gap has measured it, a baseline is that of the
-trained centre, taken as no errors, so a bad swap straight after training is
-rolled back too. A rolled-back lane keeps its old baseline, clears its
-accumulators and skips that gap's dither. The verify also runs while
-``upd_trk_hold`` is high, when the dither is skipped.
+The first gap after a swap first measures the live centre with two bursts:
+RDTR in PRBS mode in a receive gap, and WRTR then RDTR in LOOP mode in a
+write gap. A receive gap that follows a swap of any write phase measures the
+LOOP centre only, because those bursts cross the TX and RX settings of every
+DQ lane, and keeps its receive baseline. The measurement verifies the swap
+and becomes the baseline of the next verify, so a gap with no swap to verify
+spends its time on the dither. Only lanes whose live setting differs from
+previous are judged by the verify. Until a gap has measured it, a baseline
+is that of the trained centre, taken as no errors, so a bad swap straight
+after training is rolled back too. A rolled-back lane keeps its old
+baseline, clears its accumulators and skips that gap's dither. The verify
+also runs while ``upd_trk_hold`` is high, when the dither is skipped.
 
-D is half the trained eye width less D_MARGIN, from the trained edges, and the
-trained value for RANGE is the midpoint of those edges. A side closer to its
-range end than D is not probed. Both probe points then go to the other side's
-trained eye edge and vote against PASS_TOL: both failing moves the setting
-toward the rail, both passing moves it away, and a mixed result is no vote.
-Closer than D_FLOOR to either end, the accumulator holds and the limit flag is
-set. A step is posted at the end of the gap as live plus or minus one, and a
-step outside trained plus or minus RANGE or the code range is not posted and
-sets the clamp flag.
+The verify RDTR of a receive gap waits for the controller's bursts to drain
+only when WL + WCRCL is more than RL. Otherwise no write CRC can be framed
+after a burst issued in the gap, so the RDTR follows the controller's last
+reads at once and the verify leaves room for a pair at the largest
+latencies.
 
-The tracker knows neither CMD_DELAY nor RL nor WL, so it times its commands
-for the smallest supported latencies. An RDTR leads its probe write by
-max(2, SETTLE - 2) clocks, a WRTR by max(2, SETTLE - 3), and every change is
-decided with ``seq_gap_left`` at least max(4, SETTLE - 1). A pair of points
-that does not fit the remaining gap is dropped. With tRFC 160 a receive gap
-uses 147 clocks at RL 8 with both pairs, and 130 clocks at RL 16 with one pair,
-alternating.
+D is half the trained eye width plus D_MARGIN, from the trained edges, so
+both probe points sit just outside the eye, where the error count of a burst
+changes steeply with the offset of the centre. Each point takes four bursts. A
+pair votes toward the side with fewer errors when the two sums differ by more
+than one, and the votes of successive gaps meet HYSTERESIS before the setting
+moves. Probes at D less margin, inside the eye, saw almost no errors until the
+centre had moved by that margin, so the setting wandered by more than three
+steps before it was pulled back. The trained value for RANGE is the midpoint
+of the edges.
+
+A side closer to its range end than D is not probed, because a symmetric clip
+would put both points inside the eye and vote nothing. Both probe points then
+go to the other side's D, and their sum is compared with a reference, the
+running average of the pair sums of that lane and parameter (each new sum
+weighs one half). More errors than the reference plus two moves the setting
+toward the rail, fewer than the reference less two moves it away. A
+parameter that has not yet had a pair probes the other side's trained eye
+edge instead and votes against PASS_TOL: both points failing moves the
+setting toward the rail, both passing moves it away, and a mixed result is
+no vote. Closer than D_FLOOR to either end, the accumulator
+holds and the limit flag is set. A step is posted at the end of the gap as
+live plus or minus one, and a step outside trained plus or minus RANGE or the
+code range is not posted and sets the clamp flag.
+
+The edges come from the last training run of each step. For a lane and
+parameter whose step has not run since reset, the edges written to the EDGE
+registers are used instead, so a restored slice tracks like a trained one.
+Edges of zero width leave the lane unprobed.
+
+Commands are timed from the programmed CMD_DELAY, RL and WL. A read is
+sampled from CMD_DELAY + RL - 1 clocks after its issue and a write leaves the
+TX register CMD_DELAY + WL - 1 clocks after it, and the AFE code follows a
+probe write by two clocks. An RDTR or WRTR therefore leads its probe write by
+max(2, SETTLE + 2 - its pin latency) clocks, and every change is decided with
+``seq_gap_left`` at least max(4, SETTLE + 4 - CMD_DELAY - min(RL, WL)), so
+the controller's first RD or WR at the end of tRFC meets settled codes. A pair
+of points that does not fit the remaining gap is dropped, and the order of the
+two pairs of a receive gap alternates. The fit is judged with the idle times
+of the gap's own bursts, measured from the last command to the last framed
+burst. Until a burst of its kind has been measured, an idle time is taken as
+its pin latency plus 16 clocks.
+
+3.5 Threshold calibration
+-------------------------
+
+The threshold step moves both slicers of every lane in training to the same
+code, from 0 to 127, and reads BURSTS_PER_POINT RDTR bursts at each code. For
+every slicer the step keeps two runs of codes. The error-free run holds the
+codes with at most PASS_TOL errors. It gives the edges in EDGE_THR and must be
+MIN_WIDTH codes wide for the lane to pass. The crossing run holds the codes
+whose error count is at most 5/32 of the symbols probed (40 per burst), which
+lies near the middle of the one level that fails at each edge of the eye. Both
+edges of the crossing run move with the bulk of that level's samples, not with
+its rarest patterns, so noise moves them by a fraction of a code.
+
+The trained code is the midpoint of the two crossings, each placed to half a
+code. An edge lies between a failing and a passing code, and its crossing is
+taken in the half nearer the passing code when the two codes' error counts
+add up to more than twice the crossing level. The midpoint is rounded to the
+nearest code. A midpoint exactly between two codes is moved away from the
+edge whose two counts have the larger sum, because with error curves of equal
+slope that edge's crossing lies further toward the passing codes.
+
+A crossing run that reaches code 127 or code 0 has lost that edge. The other
+edge is then used with half the crossing width of the lane's other slicer,
+since both eyes span one level step, and a midpoint between two codes goes to
+the even code. The error-free run's middle is used when neither is
+available, and when PASS_TOL puts the error-free level above the crossing
+level. The centres are registered one clock before they are loaded.
+
+3.6 Timing training
+-------------------
+
+Every burst of the timing steps leaves the pins after its command's own
+latency, so a phase change leads the next RDTR by max(0, SETTLE + 3 -
+CMD_DELAY - RL) clocks and the next WRTR by max(0, SETTLE + 3 - CMD_DELAY -
+WL) clocks, both from the programmed TIMING register. The three extra clocks
+cover the settings store register, a lane that runs early by up to one symbol
+and one spare clock. The step waits for every busy bit of its lanes to fall
+before a later phase change, so a longer latency costs time but never a
+burst.
+
+3.7 Eye scanner
+---------------
+
+The scanner holds one point at a time. It waits for the scanned lane to be
+idle, writes the probe, issues BURSTS RDTR bursts once max(0, SETTLE + 3 -
+CMD_DELAY - RL) clocks have passed, and stores the point's count when the
+last result has returned. Four counts are packed into one RAM word, written
+with the fourth. A stop (EYE_ABORT or a retrain request) is taken before the
+next point or during the settle wait. During the issue of a point's bursts,
+the offer is withdrawn and the results of the bursts already issued are
+awaited before ``eye_done``, so no burst is in flight when the window ends.
+A pattern-mode request in progress is finished first, so that the pattern
+engine's copy of the DRAM registers stays true. The request, its outcome and
+the lane and slicer of the last scan are held by the scanner and read in
+EYE_STATUS. An EYE_START that the scanner does not accept never reaches the
+update controller.

@@ -1,6 +1,6 @@
-==========================================
+===========================================
 Pathankot-PHY Slice Interface Specification
-==========================================
+===========================================
 
 1 Design
 ========
@@ -81,11 +81,43 @@ lists them.
 ==================  =======  =================================================
 Parameter           Default  Effect when 0
 ==================  =======  =================================================
-``PK_EYESCAN_EN``   1        No eye scanner and no result RAM. EYE_CTRL.START is
-                             ignored and the RAM window reads as zero.
+``PK_EYESCAN_EN``   1        No eye scanner and no result RAM
 ``PK_TRACKER_EN``   1        No drift tracker. Refresh gaps are not used and
                              shadow settings change only by register overrides.
 ==================  =======  =================================================
+
+2.3 Registers of a reduced build
+--------------------------------
+
+A build without the eye scanner or the tracker keeps the whole register map
+of section 9, and every access completes as in the full build. The registers
+and requests that belong to an absent unit behave as listed in the table
+below.
+
+==================  ===========================  ==============================
+Parameter at 0      Register or request          Behaviour
+==================  ===========================  ==============================
+``PK_EYESCAN_EN``   CTRL.EYE_START,              Ignored. No request is raised,
+                    CTRL.EYE_ABORT               STATUS.EYE_BUSY stays 0 and
+                                                 EYE_DONE is never raised.
+``PK_EYESCAN_EN``   EYE_CFG                      Read and written as usual, no
+                                                 effect
+``PK_EYESCAN_EN``   EYE_STATUS                   Reads zero
+``PK_EYESCAN_EN``   Eye-scan RAM window          Reads zero, writes ignored,
+                                                 no error
+``PK_TRACKER_EN``   TRACK, VERIFY                Read and written as usual.
+                                                 TRACK.ENABLE acts as clear.
+``PK_TRACKER_EN``   CTRL.UPDATE_REQ              Tracking request and window as
+                                                 in the full build. The swap is
+                                                 never verified or rolled back.
+``PK_TRACKER_EN``   LANE_CLAMP, LANE_LIMIT,      Read zero
+                    LANE_STAT bits 8 and 9
+``PK_TRACKER_EN``   CLAMP, LIMIT and ROLLBACK    Never raised
+                    interrupts
+``PK_TRACKER_EN``   Controller REF               Holds the controller off for
+                                                 tRFC as in the full build. No
+                                                 engine uses the gap.
+==================  ===========================  ==============================
 
 3 Symbols, Line Code and CRC
 ============================
@@ -184,8 +216,9 @@ clocks after the clock of its WR, where
     tWRLAT = CMD_DELAY + WL - 5
 
 and WL is the DRAM write latency in the TIMING register. The slice publishes
-tWRLAT in the LATENCY register. A setting that makes tWRLAT negative is not
-supported. ``dfi_wrdata_en`` in clock *t* puts the burst on ``afe_tx_sym`` in
+tWRLAT in the LATENCY register. A TIMING write that would make tWRLAT
+negative (CMD_DELAY + WL below 5) is refused and the old timing kept
+(section 9.9). ``dfi_wrdata_en`` in clock *t* puts the burst on ``afe_tx_sym`` in
 clock *t*+5, so it leaves the pins in the interval of clock *t*+6, which is
 the DRAM's write interval for a WR taken in clock *t* - tWRLAT (section 6.2).
 
@@ -248,7 +281,8 @@ The slice owns the command bus, and the controller must issue no command, in
 these cases:
 
 - from reset until ``dfi_init_complete`` rises;
-- while ``dfi_phyupd_ack`` is high;
+- while ``dfi_phyupd_ack`` is high, and from a grant until the request falls
+  (section 5.6);
 - from a REF issued by the controller until tRFC clocks after it, the refresh
   gap, which the drift tracker uses.
 
@@ -273,7 +307,7 @@ Type  Name        Window
 0     Tracking    Drain, swap of shadow into live, release. At most 32 clocks
                   of blocked traffic.
 1     Retrain     Training from the programmed restart step
-2     Eye scan    One eye scan (section 9.6)
+2     Eye scan    One eye scan (section 9.7)
 ====  ==========  ===========================================================
 
 5.2 Rules
@@ -319,19 +353,26 @@ acknowledge to its first command after it, is at most 32 clocks. An
 acknowledge that falls before the swap ends the window without a swap, as a
 deadline does.
 
-A lane is busy from the clock of a command that makes a burst on it (RD, RDTR
-and WR, WRTR) until that burst has been framed or has left the pins. A WR also
-keeps both EDC lanes busy until its returned CRC word has been compared. If a
-lane is still busy WIN_DEADLINE clocks after the grant, the window ends as a
-timeout: no swap, live kept, request dropped, the UPD_DEADLINE interrupt, and a
-new request after BACKOFF clocks. The detailed rules, and the protocol model
-that checks them, are in the Pathankot-PHY Update Protocol, sections 2 to 4.
+A lane is busy from the clock in which a command that makes a burst on it
+(RD, RDTR, WR or WRTR) is issued until that burst has been framed or has left
+the pins. A controller command driven on the DFI in clock *t* is issued in
+clock *t* + 1. A WR also keeps both EDC lanes busy until its returned CRC word
+has been compared. The swap is taken in the first clock after the grant in
+which no lane is busy and no burst command is issued. If there is no such
+clock up to and including the clock WIN_DEADLINE clocks after the grant, the
+window ends without a swap (section 5.6). The detailed rules, and the
+protocol model that checks them, are in the Pathankot-PHY Update Protocol,
+sections 2 to 4.
 
 The first refresh gap after a swap measures every setting that the swap
 changed, and a lane whose errors exceed the baseline measured before the swap
 by more than ROLLBACK_MARGIN is rolled back in that gap: previous is copied
 into live and into shadow, so the same value is not requested again. The check
-runs even while a request is pending.
+runs even while a request is pending. Swaps are verified only with
+TRACK.ENABLE set, and a swap made with it clear is never rolled back. Such a
+swap makes no verify due, so with TRACK.ENABLE clear, or in a build without
+the tracker, the next request waits only for MIN_INTERVAL and the quiet
+interval of section 5.2.
 
 5.4 Retrain and escalation
 --------------------------
@@ -345,6 +386,19 @@ drops the request when done (section 4.5). A retrain request that itself times
 out is requested again after the quiet interval and BACKOFF. After RETRAIN_LIMIT
 retrains with no clear interval of one monitor window between them, escalation
 stops and the ESCALATION interrupt is raised.
+
+STATUS.RETRAIN reports the retrain state one clock after it changes, with the
+values given in the table below. Value 3 takes precedence and lasts until a
+clear monitor window restarts escalation.
+
+=====  ========================================================
+Value  State
+=====  ========================================================
+0      No retrain needed
+1      Retrain needed or requested, not yet granted
+2      Retrain granted and running
+3      Escalation stopped
+=====  ========================================================
 
 5.5 Error monitor
 -----------------
@@ -361,6 +415,81 @@ evaluated, only while ``dfi_init_complete`` is high. The windowed counts and ala
 slice are cleared when a retrain completes, and the exact counters are kept.
 CTRL.MON_CLEAR clears every exact counter within 4 clocks of its write, so a
 read that starts sooner can return the value before the clear.
+
+5.6 Bus rules inside a window
+-----------------------------
+
+From the grant until the request falls, and in every clock in which
+``dfi_phyupd_ack`` is high, the slice owns the command bus (section 4.5). The
+ways in which a controller can break this inside a tracking window, and their
+outcomes, are listed in the table below. Each is judged on the DFI signals of
+the clock in which the controller drives them.
+
+=========================================  ==================================
+Controller behaviour                       Outcome
+=========================================  ==================================
+Any command (RD, WR, REF, MRW, RDTR or     PROTO bit 0 and its interrupt. The
+WRTR) in a clock in which the slice owns   command is passed to the DRAM
+the bus                                    (section 4.4). A burst command
+                                           makes its lanes busy and so delays
+                                           the swap. REF and MRW do not.
+Acknowledge low in a clock after the       The window ends without a swap in
+grant and before the swap                  that clock
+Lanes kept busy by burst commands up to    The window ends without a swap in
+the clock WIN_DEADLINE clocks after the    that clock
+grant
+=========================================  ==================================
+
+A window that ends without a swap keeps live, shadow and previous unchanged,
+makes no verify due, drops the request in the next clock and raises the
+UPD_DEADLINE interrupt. The next request waits for the quiet interval of
+section 5.2 and then BACKOFF clocks, and is raised only if a shadow setting
+still differs from live with TRACK.ENABLE set or an UPDATE_REQ has not yet been
+served by a swap. A single burst keeps its lanes busy for about tRDLAT clocks,
+and a WR until its CRC word is compared, so with the default WIN_DEADLINE only
+a controller that keeps issuing bursts reaches the deadline. An acknowledge
+that falls after the swap does not end the window early, and the request falls
+H clocks after the swap as usual.
+
+5.7 Tracking requests and refresh
+---------------------------------
+
+A REF from the controller while it owns the bus opens a refresh gap of tRFC
+clocks, which the drift tracker uses. A tracking request is never raised while
+a gap is in use, but a request that is already high can meet a REF. The
+outcomes are listed in the table below, where clock *t* is the DFI clock of the
+REF.
+
+=========================================  ==================================
+Case                                       Outcome
+=========================================  ==================================
+REF with the request high and the          Rules kept. The gap opens, the
+acknowledge low in clock *t*               request stays high and its
+                                           response timer keeps running. The
+                                           tracker makes no probe in the gap.
+A request rising in clock *t*, *t* + 1 or  As the row above
+*t* + 2
+A request that would rise after clock      Raised no sooner than clock
+*t* + 2                                    *t* + tRFC + 2, once the gap has
+                                           ended
+Grant inside the gap                       Normal window. The swap is taken
+                                           inside the gap and the request
+                                           falls H clocks later. The
+                                           controller issues its next command
+                                           once the gap has ended and its
+                                           acknowledge is low.
+REF in a clock in which the acknowledge    Bus rule broken, PROTO bit 0. The
+is high, including an acknowledge that     REF is passed to the DRAM and holds
+arrives in clock *t*                       the controller off for tRFC, but
+                                           opens no gap for the tracker. A
+                                           grant in clock *t* opens a normal
+                                           window and the swap is taken.
+=========================================  ==================================
+
+A swap is verified by the first gap opened after it by a REF that keeps the
+rules (section 5.3). A gap that was open at the swap, or that was opened by a
+REF that broke the rules, neither verifies it nor ends its verify, and no
+tracking request is raised until the verifying gap has ended.
 
 6 DRAM Command Port and DRAM Behaviour
 ======================================
@@ -538,7 +667,7 @@ Offset  Name            Type  Reset     Fields
 0x000   ID              RO    504B0100  Block identifier and version
 0x004   CTRL            W1S   0         [0] TRAIN_START, [1] RESTORE_START,
                                         [2] UPDATE_REQ, [3] EYE_START,
-                                        [4] MON_CLEAR
+                                        [4] MON_CLEAR, [5] EYE_ABORT
 0x008   TRAIN_CFG       RW    000211FE  [8:1] STEP_EN, step *n* in bit *n* (all),
                                         [15:12] RESTART_STEP (1),
                                         [19:16] RETRIES (2)
@@ -585,6 +714,8 @@ Offset  Name            Type  Reset     Fields
 0x09C   CRC_WR0         RO    0         Write CRC failures, group 0
 0x0A0   CRC_WR1         RO    0         Write CRC failures, group 1
 0x0C0   EYE_CFG         RW    0         [4:0] LANE, [8] LOWER, [15:12] BURSTS
+0x0C4   EYE_STATUS      RO    0         [1:0] RESULT, [4] PENDING,
+                                        [12:8] LANE, [13] LOWER
 0x0E0   LANE_PASS       RO    0         [17:0] lane passed training
 0x0E4   LANE_DEAD       RO    0         [17:0] lane dead
 0x0E8   LANE_CLAMP      RO    0         [17:0] tracker clamp flag
@@ -608,10 +739,10 @@ Offset  Name        Type  Fields
 0x14    PREV_TX     RO    As LIVE_TX
 0x18    RESTORE_RX  RW    As LIVE_RX, loaded by RESTORE_START
 0x1C    RESTORE_TX  RW    As LIVE_TX, loaded by RESTORE_START
-0x20    EDGE_RX     RO    Read eye [12:0] first passing, [28:16] last passing
-0x24    EDGE_THR    RO    Upper eye [6:0] low, [14:8] high; lower eye
+0x20    EDGE_RX     RW    Read eye [12:0] first passing, [28:16] last passing
+0x24    EDGE_THR    RW    Upper eye [6:0] low, [14:8] high; lower eye
                           [22:16] low, [30:24] high
-0x28    EDGE_TX     RO    Write eye [9:0] first passing, [25:16] last passing
+0x28    EDGE_TX     RW    Write eye [9:0] first passing, [25:16] last passing
 0x2C    OFFSET      RO    Slicer offset codes, [6:0] upper, [14:8] lower
 0x30    LANE_STAT   RO    [0] pass, [1] dead, [7:4] failing step, [8] clamp,
                           [9] limit, [10] alarm
@@ -666,9 +797,160 @@ every lane's RESTORE_RX and RESTORE_TX and RESTORE_GATE into live, shadow and
 previous, runs the DRAM initialization step and the commit step, and raises
 ``dfi_init_complete``. At other times it is ignored.
 
+The EDGE registers read the eye edges that the drift tracker sizes its probes
+from. For each lane and parameter these are the edges of the last training
+run of its step, or, when that step has not run since reset, the value last
+written to the register. All edges reset to zero, and a lane with zero-width
+edges is not tracked. To restore a slice so that it tracks, software writes
+the EDGE registers read out after training along with RESTORE_RX, RESTORE_TX
+and RESTORE_GATE, and then sets RESTORE_START.
+
 A write to SHADOW_RX or SHADOW_TX sets a lane's shadow. UPDATE_REQ then asks
 for a tracking window that swaps it in. EYE_START asks for an eye-scan window
-(type 2) when ``dfi_init_complete`` is high and is ignored otherwise.
+(type 2), as section 9.7 describes.
+
+9.7 Eye scan
+------------
+
+A scan measures one slicer of one RX lane, the upper or the lower as
+EYE_CFG.LOWER selects, at 64 read phases by 128 DAC codes. Phase index *p* is
+the read phase LIVE_RX - 32 + *p*, saturated at 0 and 5,183, and code index
+*k* is DAC code *k* of the scanned slicer. The other slicer and every other
+lane stay at their live settings. At each point the scanner issues BURSTS
+RDTR bursts (EYE_CFG.BURSTS, 0 read as 1) in PRBS mode (section 9.8), timed
+so that each burst is sampled after the SETTLE time, and stores the count of
+symbols whose scanned slicer bit differs from the expected pattern, saturated
+at 255, in the word and byte given in section 9.4. A clean point reads 0.
+The scan runs only inside a granted eye-scan window and never writes live,
+shadow or previous settings, so the lane returns to its live settings when
+the window ends.
+
+EYE_START is accepted when ``dfi_init_complete`` is high, EYE_CFG.LANE is 0
+to 17, the lane is not dead and no scan is pending or running. An accepted
+EYE_START sets EYE_STATUS.PENDING and raises an eye-scan request, which is
+cleared when the window is granted. A retrain has priority, so a scan request
+made while a retrain is requested or running waits and is raised once the
+retrain has ended. The scan uses EYE_CFG as it is at the grant, so a LANE,
+LOWER or BURSTS written while the request waits applies to it. EYE_STATUS.LANE
+and LOWER take the scanned lane and slicer at the grant, and STATUS.EYE_BUSY
+is high from the grant until the outcome is set. EYE_STATUS.RESULT gives the
+outcome of the last request that has ended, as the table below lists, and
+keeps it while a new request is pending or running. Every outcome raises the
+EYE_DONE interrupt when it is set.
+
+======  ========  ==========================================================
+RESULT  Name      Outcome
+======  ========  ==========================================================
+0       None      No scan has ended since reset
+1       Complete  Every point was scanned and stored
+2       Aborted   The scan ended early. The RAM holds the points stored
+                  before the abort and the previous contents elsewhere.
+3       Refused   No point was scanned and the RAM is unchanged
+======  ========  ==========================================================
+
+The cases that end a request early are listed in the table below. In every
+case the live, shadow and previous settings are kept.
+
+===========================================  ===================================
+Case                                         Outcome
+===========================================  ===================================
+EYE_START with ``dfi_init_complete`` low,    Refused at once, no request
+which includes the initial training
+EYE_START for a dead lane or a LANE above    Refused at once, no request
+17
+EYE_START while a scan is pending or         Ignored, EYE_STATUS unchanged
+running
+EYE_CFG.LANE dead or above 17 at the grant   Refused at the grant, the window
+(rewritten, or marked dead by a retrain,     ends without a scan
+while the request waited)
+CTRL.EYE_ABORT while a scan runs             Aborted, the request falls within
+                                             128 clocks, or later only by the
+                                             tRFC rule of section 4.5
+CTRL.EYE_ABORT while the request waits       Aborted at the grant, the window
+                                             ends without a scan
+Retrain requested (monitor alarm or          Aborted as by EYE_ABORT, then the
+TRAIN_START) while a scan runs               retrain is requested
+No grant within RESP_TIMEOUT                 Request withdrawn, UPD_TIMEOUT
+                                             interrupt, requested again after
+                                             BACKOFF (section 5.2), PENDING
+                                             stays set
+Controller command during the window         Scan restarted from the first
+                                             point once the lanes are idle
+===========================================  ===================================
+
+An eye scan holds the bus for about 8,192 x (BURSTS + CMD_DELAY + GATE + 6)
+clocks, during which the slice issues REF itself (section 4.5). A
+CTRL.EYE_ABORT with no scan pending or running has no effect.
+
+9.8 Aggressor and victim patterns
+---------------------------------
+
+The aggressor pattern is a crosstalk stress. With PATTERN.AGGRESSOR_EN set,
+every RDTR burst that the slice reads in PRBS mode returns the DRAM's
+aggressor PRBS on the lanes whose VICTIM bit is clear and each lane's own
+PRBS on the lanes whose VICTIM bit is set, and the pattern checker compares
+every lane with its own copy of the matching generator. PRBS mode is used by
+the offset, threshold and both read-phase training steps (steps 2, 4, 5 and
+6), by the eye scan and by the drift tracker's receive probes. The gate step
+uses the fixed pattern on every lane, the EDC lanes included, so it is not
+changed by AGGRESSOR_EN. The write-phase step reads the training FIFO on the
+DQ lanes, and its EDC lanes follow the same rule as PRBS mode. The registers
+are sampled when an engine sets its pattern mode, so a change takes effect at
+the next step or scan.
+
+Training needs neither register and both are clear by default. A victim lane
+trained or scanned with the aggressor on the other lanes has its eye measured
+under the crosstalk of neighbours that all switch together.
+
+9.9 Field ranges and zero values
+--------------------------------
+
+A field takes every value that its width allows unless the table below says
+otherwise. A write to TIMING or REFRESH that would put a field of it outside
+its range is refused as a whole: the register keeps its old value and the
+access completes without error. A TIMING write is also refused when CMD_DELAY
++ WL is below 5, which would make tWRLAT negative. Every other field in the
+table reads back as written, and the slice acts on it as stated.
+
+=============  ==================  ===========  =================================
+Register       Field               Range        Effect of zero
+=============  ==================  ===========  =================================
+TIMING         CMD_DELAY           1 to 8       Write refused
+TIMING         RL                  4 to 16      Write refused
+TIMING         WL                  1 to 8       Write refused
+TIMING         WCRCL               1 to 8       Write refused
+TIMING         SETTLE              0 to 15      No settle wait
+REFRESH        tREFI               1 to 65535   Write refused
+REFRESH        tRFC                1 to 65535   Write refused
+PHYUPD         RESP_TIMEOUT        all          Acts as 1
+PHYUPD         WIN_DEADLINE        all          Acts as 1
+PHYUPD         ACK_LATENCY         all          Acts as 1
+PHYUPD_TIME    BACKOFF             all          No backoff
+PHYUPD_TIME    MIN_INTERVAL        all          No minimum spacing of requests
+TRAIN_CFG      STEP_EN             all          Only step 8 runs. The commit step
+                                                runs whatever its bit.
+TRAIN_CFG      RESTART_STEP        all          Acts as 1. Values 9 to 15 act
+                                                as 8.
+TRAIN_CFG      RETRIES             all          A failing lane is not retried
+RETRAIN        RETRAIN_LIMIT       all          The first alarm crossing stops
+                                                escalation and requests no
+                                                retrain
+SWEEP          BURSTS_PER_POINT    all          Acts as 1
+SWEEP          PASS_TOL            all          A point passes only with no
+                                                error
+SWEEP          MIN_WIDTH           all          Acts as 1
+SPAN           READ_SPAN           all          Acts as 1
+SPAN           WRITE_SPAN          all          Acts as 1
+TRACK          HYSTERESIS          all          Acts as 1
+VERIFY         ROLLBACK_MARGIN     all          Any count above the baseline
+                                                rolls the lane back
+MON_CFG        BUCKET_LOG2         all          Buckets of one clock
+LANE_ALARM     Lane alarm level    all          Every count meets the level, so
+                                                the alarm is raised whenever
+                                                alarms are evaluated
+SLICE_ALARM    Slice alarm level   all          As LANE_ALARM
+EYE_CFG        BURSTS              all          Acts as 1
+=============  ==================  ===========  =================================
 
 10 Requests that Meet
 =====================
