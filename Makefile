@@ -39,7 +39,7 @@ RTL_SOURCES := $(wildcard rtl/*.v rtl/wrap/*.v)
 FORMAT      := verible-verilog-format --flagfile=.verible-format
 
 .PHONY: lint lint-verilator lint-verilator-min lint-slang lint-slang-min \
-        elab test mutants formal synth equiv libraries model format format-check ci-tools clean
+        elab test coverage mutants formal synth equiv libraries model format format-check ci-tools clean
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -76,6 +76,10 @@ elab:
 # ----------------------------------------------------------------------------
 test:
 	$(MAKE) -f dv/dv.mk test
+
+# Line, branch and cover-point coverage of the top-level and unit tests
+coverage:
+	$(MAKE) -f dv/coverage.mk coverage
 
 model:
 	$(MAKE) -C dv/model
@@ -123,9 +127,9 @@ format-check:
 	done; \
 	exit $$status
 
-# Programs that lint, elab and test call, checked by the CI script
+# Programs that the CI targets call, checked by the CI script
 ci-tools:
-	@echo verilator slang sby yosys yosys-abc yices-smt2 bitwuzla $(FLOW_CI_TOOLS)
+	@echo verilator verilator_coverage slang sby eqy yosys yosys-abc yices-smt2 bitwuzla $(FLOW_CI_TOOLS)
 
 clean:
 	rm -rf $(BUILD)

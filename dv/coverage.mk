@@ -5,75 +5,139 @@
 
 COV_BUILD   ?= build/cov
 COV_LIMIT   ?= 90
+COV_JOBS    ?= $(shell nproc)
 COV_WAIVERS := dv/coverage_waivers.txt
 COV_RTL     := $(wildcard rtl/*.v rtl/wrap/*.v)
 
-# The build binds the checkers of the test build and no others, so that
-# every run checks what it checks in the test target. Cover points are
-# listed from the sources of every checker, so the report also names those
-# of checkers that the build leaves out.
-COV_SVA     := $(wildcard dv/sva/*.sv)
+# Every checker source is read for its cover points, so the report also
+# names those of checkers that no build binds. The test plan's own points
+# must each be in the build and hit.
+COV_SVA     := $(wildcard dv/sva/*.sv dv/formal/*_sva.sv)
+COV_PLAN    := dv/sva/pk_cover_chk.sv
 
-# The testbench does not save coverage, so a module bound into the top
-# level saves the counts of each run when its model finishes.
-COV_VFLAGS  := --coverage-line --coverage-user \
-               dv/coverage_save.sv $(abspath dv/coverage_save.cpp)
+# The testbenches do not all save coverage, so a module bound into the top
+# of each build saves the counts of a run when its model finishes.
+COV_SAVE    = -DPK_COVERAGE_TOP=$(1) dv/coverage_save.sv $(abspath dv/coverage_save.cpp)
+COV_FLAGS   := --coverage-line --coverage-user
 
-# The model's own optimization levels are kept, because the function that
-# registers the coverage points keeps the compiler busy for over half an
-# hour at -O2.
+# The coverage counters make the generated model several times slower to
+# compile, so the fast path is built at -O1 and the rest at the default.
+COV_OPT     := -MAKEFLAGS OPT_FAST=-O1
 COV_CFLAGS  := -std=c++17
+
+# The instrumented model also runs slower, so each run gets a longer limit.
+COV_TIMEOUT ?= 1800
+
+# ----------------------------------------------------------------------------
+# Runs of the top-level test list
+# ----------------------------------------------------------------------------
+# Coverage is taken on the full build, so the runs of the second code table
+# and of the minimal build are left out, and so is the model self-test.
+cov_query = $(shell $(MAKE) -s --no-print-directory -f $(1) \
+              --eval 'cov-print: ; @echo $$($(2))' cov-print 2>/dev/null)
+
+COV_TOP_ALL   := $(call cov_query,dv/dv.mk,DV_TESTS)
+COV_TOP_TESTS := $(foreach run,$(COV_TOP_ALL),\
+                   $(if $(filter models %_alt %_min,$(basename $(run))),,$(run)))
+COV_TOP_BIN   := $(COV_BUILD)/obj_verilator/Vtb
 
 COV_DATA    := $(COV_BUILD)/data
 COV_MERGED  := $(COV_BUILD)/merged.dat
 COV_REPORT  := $(COV_BUILD)/report.txt
 
-.PHONY: coverage coverage-run coverage-merge
+# ----------------------------------------------------------------------------
+# Unit testbenches
+# ----------------------------------------------------------------------------
+# Each unit makefile builds and runs its own tests in a folder here, with
+# the coverage flags added to its Verilator command. The codec and
+# alignment benches write their counts themselves.
+COV_COD_TESTS := $(call cov_query,dv/unit/cod/cod.mk,COD_TESTS)
+cov_cod_args   = $(foreach test,$(COV_COD_TESTS),COD_ARGS_$(test)="$(strip \
+                   $(call cov_query,dv/unit/cod/cod.mk,COD_ARGS_$(test)) \
+                   +cov=$(abspath $(COV_BUILD))/cod/data/$(1)-$(test).dat)")
+
+.PHONY: coverage coverage-run coverage-top coverage-units coverage-merge
 
 # ----------------------------------------------------------------------------
 # Build and run
 # ----------------------------------------------------------------------------
-# The committed test list runs in a build of its own, and every run writes
-# its counts into the data folder. The binaries are removed so that the
-# Verilator build always runs and picks up a changed flag, which the build
-# rule does not follow. Unchanged sources are not compiled again.
-coverage-run:
-	@rm -rf $(COV_DATA) $(COV_BUILD)/annotated $(COV_MERGED) $(COV_REPORT)
-	@rm -f $(COV_BUILD)/obj_*/Vtb
+# The binaries are removed so that the Verilator build always runs and
+# picks up a changed flag, which the build rule does not follow. Unchanged
+# sources are not compiled again. A failed build leaves its runs failed.
+coverage-top:
+	@rm -rf $(COV_DATA) $(COV_BUILD)/results
+	@rm -f $(COV_TOP_BIN)
 	@mkdir -p $(COV_DATA)
+	@test -n "$(COV_TOP_TESTS)" || { echo "coverage: no top-level test list" >&2; exit 1; }
+	@$(MAKE) -f dv/dv.mk --no-print-directory DV_BUILD=$(COV_BUILD) DV_JOBS=$(COV_JOBS) \
+	  DV_VFLAGS="$(COV_FLAGS) $(COV_OPT) $(call COV_SAVE,pk_slice)" DV_CFLAGS="$(COV_CFLAGS)" \
+	  $(COV_TOP_BIN) || true
 	@PK_COVERAGE_DIR=$(abspath $(COV_DATA)) \
-	  $(MAKE) -f dv/dv.mk --no-print-directory DV_BUILD=$(COV_BUILD) \
-	  DV_VFLAGS="$(COV_VFLAGS)" DV_CFLAGS="$(COV_CFLAGS)" test || true
+	  $(MAKE) -f dv/dv.mk --no-print-directory DV_BUILD=$(COV_BUILD) DV_JOBS=$(COV_JOBS) \
+	  DV_TESTS="$(COV_TOP_TESTS)" DV_TIMEOUT=$(COV_TIMEOUT) -j $(COV_JOBS) run || true
+
+coverage-units:
+	@rm -rf $(COV_BUILD)/aln/results $(COV_BUILD)/aln/logs $(COV_BUILD)/upd/results \
+	  $(COV_BUILD)/upd/data $(COV_BUILD)/cod/results $(COV_BUILD)/cod/data
+	@mkdir -p $(COV_BUILD)/upd/data $(COV_BUILD)/cod/data
+	@$(MAKE) -f dv/unit/aln/aln.mk --no-print-directory ALN_BUILD=$(COV_BUILD)/aln \
+	  ALN_JOBS=$(COV_JOBS) ALN_CFLAGS=-O1 ALN_VFLAGS="$(COV_FLAGS)" aln-test || true
+	@PK_COVERAGE_DIR=$(abspath $(COV_BUILD))/upd/data \
+	  $(MAKE) -f dv/unit/upd/upd.mk --no-print-directory UPD_BUILD=$(COV_BUILD)/upd \
+	  UPD_JOBS=$(COV_JOBS) UPD_CFLAGS=-O1 UPD_VERILATE="verilator $(COV_FLAGS) $(call COV_SAVE,pk_upd)" \
+	  test || true
+	@for code in house alt; do \
+	  $(MAKE) -f dv/unit/cod/cod.mk --no-print-directory COD_BUILD=$(COV_BUILD)/cod \
+	    COD_JOBS=$(COV_JOBS) COD_VERILATE="verilator $(COV_FLAGS)" \
+	    $(call cov_cod_args,$$code) \
+	    $(addprefix $(COV_BUILD)/cod/results/$$code-,$(addsuffix .status,$(COV_COD_TESTS))) \
+	    || true; \
+	done
+
+# The top level and the units run one after the other, each with the full
+# number of jobs, and the report gives the time of the whole run.
+coverage-run:
+	@mkdir -p $(COV_BUILD)
+	@date +%s > $(COV_BUILD)/start
+	@$(MAKE) -f dv/coverage.mk --no-print-directory coverage-top
+	@$(MAKE) -f dv/coverage.mk --no-print-directory coverage-units
 
 # ----------------------------------------------------------------------------
 # Merge
 # ----------------------------------------------------------------------------
-# A failing run is left out, so only passing tests add coverage.
+# A run that did not pass is left out, so only passing tests add coverage.
+# The counts of a run are found by its name in the data or log folder of
+# its suite, and a passing run without them fails the target.
 coverage-merge: coverage-run
-	@data=; \
-	for status in $(COV_BUILD)/results/*.status; do \
-	  run=$$(basename $$status .status); \
+	@data=; missing=0; \
+	for status in $(COV_BUILD)/results/*.status $(COV_BUILD)/*/results/*.status; do \
+	  [ -f $$status ] || continue; \
+	  run=$$(basename $$status .status); suite=$$(dirname $$(dirname $$status)); \
+	  found=$$(ls $$suite/data/$$run.dat $$suite/data/$$run.*.dat $$suite/logs/$$run.dat \
+	    2>/dev/null | head -n 1); \
 	  if [ "$$(cat $$status)" != pass ]; then \
-	    echo "coverage: $$run left out, it did not pass"; \
-	  elif [ -f $(COV_DATA)/$$run.dat ]; then \
-	    data="$$data $(COV_DATA)/$$run.dat"; \
+	    echo "coverage: $$suite $$run left out, it did not pass"; \
+	  elif [ -n "$$found" ]; then \
+	    data="$$data $$found"; \
 	  else \
-	    echo "coverage: $$run wrote no coverage"; \
+	    echo "coverage: $$suite $$run wrote no coverage"; missing=1; \
 	  fi; \
 	done; \
 	test -n "$$data" || { echo "coverage: no passing run wrote coverage" >&2; exit 1; }; \
-	verilator_coverage --write $(COV_MERGED) $$data
+	verilator_coverage --write $(COV_MERGED) $$data && test $$missing -eq 0
 	@verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-points \
 	  $(COV_MERGED) > /dev/null
 
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
-# The report fails the target when lines or branches are under the limit.
+# The report fails the target when lines or branches are under the limit,
+# or when a cover point of the test plan is missing or never hit.
 coverage: coverage-merge
 	@status=0; \
 	python3 dv/coverage_report.py --waivers $(COV_WAIVERS) --limit $(COV_LIMIT) \
-	  --uncovered $(COV_BUILD)/uncovered.txt --sva $(COV_SVA) --rtl $(COV_RTL) \
+	  --uncovered $(COV_BUILD)/uncovered.txt --sva $(COV_SVA) --plan $(COV_PLAN) \
+	  --rtl $(COV_RTL) --start $$(cat $(COV_BUILD)/start) \
 	  -- $(COV_MERGED) > $(COV_REPORT) || status=$$?; \
 	cat $(COV_REPORT); \
 	exit $$status

@@ -7,6 +7,7 @@ import collections
 import os
 import re
 import sys
+import time
 
 KINDS = ("line", "branch")
 
@@ -58,12 +59,22 @@ def read_waivers(path):
     return waivers
 
 
+# Line and branch points come from procedural blocks, so a file of
+# continuous assignments and instances alone has none.
+def has_logic(path):
+    try:
+        with open(path) as rtl:
+            return re.search(r"\balways\b", rtl.read()) is not None
+    except OSError:
+        return True
+
+
 def read_covers(paths):
     covers = {}
     for path in paths:
         with open(path) as checker:
             text = checker.read()
-        for match in re.finditer(r"(\w+)\s*:\s*cover\b", text):
+        for match in re.finditer(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M):
             covers[(path, match.group(1))] = text.count("\n", 0, match.end()) + 1
     return covers
 
@@ -90,6 +101,9 @@ def main():
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--uncovered", help="file for the list of points never hit")
     parser.add_argument("--sva", nargs="*", default=[], help="checkers with cover points")
+    parser.add_argument("--plan", nargs="*", default=[],
+                        help="checkers whose cover points must all be in the build")
+    parser.add_argument("--start", type=int, help="start of the run, in seconds since the epoch")
     parser.add_argument("--rtl", nargs="*", default=[], help="RTL files expected in the data")
     options = parser.parse_args()
 
@@ -101,7 +115,7 @@ def main():
     hits = {}
     misses = []
     for (path, line, column, kind, name), count in sorted(points.items()):
-        if kind == "user" and path.startswith("dv/sva/"):
+        if kind == "user" and path.startswith(("dv/sva/", "dv/formal/")):
             hits[(path, name)] = hits.get((path, name), 0) + count
         if kind not in KINDS or not path.startswith("rtl/"):
             continue
@@ -117,13 +131,19 @@ def main():
         if count == 0:
             misses.append(f"{path}:{line}:{column} {kind} {name}")
 
-    # Per file and per unit
+    # Per file and per unit. A file with logic but no point in the data was
+    # not built or not run, which fails the target.
     units = collections.defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
+    absent = []
     print(f"{'file':32s} {'lines':>21s} {'branches':>21s} {'waived':>7s}")
     for path in sorted(files):
         entry = files[path]
+        note = ""
+        if not any(entry[kind][1] for kind in KINDS + ("waived",)) and has_logic(path):
+            absent.append(path)
+            note = " no coverage data"
         print(f"{path:32s} {figure(entry['line'])} {figure(entry['branch'])} "
-              f"{entry['waived'][1]:7d}")
+              f"{entry['waived'][1]:7d}{note}")
         for kind in KINDS:
             units[unit(path)][kind][0] += entry[kind][0]
             units[unit(path)][kind][1] += entry[kind][1]
@@ -135,25 +155,49 @@ def main():
     # Totals against the limit
     print()
     failed = False
+    shares = {}
     for kind in KINDS:
         hit = sum(units[name][kind][0] for name in units)
         total = sum(units[name][kind][1] for name in units)
-        share = 100.0 * hit / total if total else 0.0
-        failed |= share < options.limit
-        print(f"total {kind:8s} {hit}/{total} {share:.1f}% (limit {options.limit:g}%)")
+        shares[kind] = 100.0 * hit / total if total else 0.0
+        failed |= shares[kind] < options.limit
+        print(f"total {kind:8s} {hit}/{total} {shares[kind]:.1f}% (limit {options.limit:g}%)")
+    if absent:
+        failed = True
+        print(f"{len(absent)} RTL files with logic have no coverage data")
     for waiver in waivers:
         if not waiver["used"]:
             print(f"{waiver['where']}: waiver matches no coverage point")
 
-    # SVA cover points, from the checker sources so that unbound ones show
-    covers = read_covers(options.sva)
+    # Cover points, from the checker sources so that unbound ones show. A
+    # point of the test plan fails when it is missing or never hit, and any
+    # other point fails when its checker is in the build and it is never hit.
+    covers = read_covers(sorted(set(options.sva) | set(options.plan)))
+    plan = set(options.plan)
     print()
-    print(f"cover points: {sum(1 for key in covers if hits.get(key))} of {len(covers)} hit")
+    print(f"{'cover point':48s} {'hits':>10s}")
+    missed = 0
     for (path, name), line in sorted(covers.items(), key=lambda item: (item[0][0], item[1])):
+        where = f"{path}:{line} {name}"
         if (path, name) not in hits:
-            print(f"  not in the build: {path}:{line} {name}")
+            verdict = "not in the build"
+            missed += path in plan
         elif not hits[(path, name)]:
-            print(f"  never hit:        {path}:{line} {name}")
+            verdict = "never hit"
+            missed += 1
+        else:
+            verdict = ""
+        count = hits.get((path, name))
+        print(f"{where:48s} {'-' if count is None else count:>10} {verdict}".rstrip())
+    planned = [key for key in covers if key[0] in plan]
+    reached = sum(1 for key in planned if hits.get(key))
+    failed |= missed > 0
+
+    # Summary line for CI
+    seconds = f", {int(time.time()) - options.start} s" if options.start else ""
+    print()
+    print(f"coverage: lines {shares['line']:.1f}%, branches {shares['branch']:.1f}%, "
+          f"test plan cover points {reached} of {len(planned)} hit{seconds}")
 
     if options.uncovered:
         with open(options.uncovered, "w") as listing:

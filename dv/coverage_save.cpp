@@ -4,9 +4,13 @@
 #include <cstdlib>
 #include <string>
 
-#include "Vpk_slice__Dpi.h"
+#include "svdpi.h"
 #include "verilated.h"
 #include "verilated_cov.h"
+
+// Declared here rather than through the DPI header, whose name follows the
+// top module of each build
+extern "C" void pk_coverage_write(const char* name);
 
 // The scope names the model that calls, because every test builds its own
 // context and the counts belong to that context.

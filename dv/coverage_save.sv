@@ -2,6 +2,10 @@
 // coverage_save.sv : coverage file written when the model finishes
 // ============================================================================
 
+`ifndef PK_COVERAGE_TOP
+`define PK_COVERAGE_TOP pk_slice
+`endif
+
 module pk_coverage_save;
 
   import "DPI-C" context function void pk_coverage_write(input string name);
@@ -18,4 +22,4 @@ module pk_coverage_save;
 
 endmodule
 
-bind pk_slice pk_coverage_save u_pk_coverage_save ();
+bind `PK_COVERAGE_TOP pk_coverage_save u_pk_coverage_save ();

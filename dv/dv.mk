@@ -23,9 +23,13 @@ DV_MODELS  := $(DV_TB)/code.cpp $(DV_TB)/channel.cpp $(DV_TB)/dram.cpp
 DV_SRCS    := $(DV_MODELS) \
               $(DV_TB)/apb.cpp $(DV_TB)/ctrl.cpp $(DV_TB)/harness.cpp \
               $(DV_TB)/tlm.cpp $(DV_TB)/tests.cpp $(DV_TB)/tests_upd.cpp \
+              $(DV_TB)/tests_trk.cpp $(DV_TB)/tests_eye.cpp \
               $(DV_TB)/main.cpp
 DV_HDRS    := $(wildcard $(DV_TB)/*.h) sw/pk_regs.h
-DV_SVA     := dv/sva/pk_slice_chk.sv
+# The port checker, the simulation copies of the formal properties and the
+# test plan's cover points
+DV_SVA     := dv/sva/pk_slice_chk.sv $(wildcard dv/formal/*_prop_sva.sv) \
+              dv/sva/pk_cover_chk.sv
 DV_RTL     := $(wildcard rtl/*.v rtl/wrap/*.v rtl/include/*.vh) $(DV_FILELIST)
 
 # The second code table replaces the include file in a build of its own.
@@ -36,6 +40,8 @@ DV_ALT_VH  := $(DV_ALT_DIR)/pk_code.vh
 # Test list, name.seed
 # ----------------------------------------------------------------------------
 include dv/tb/tests_upd.mk
+include dv/tb/tests_trk.mk
+include dv/tb/tests_eye.mk
 
 DV_TESTS ?= \
   models.1 \
@@ -51,11 +57,16 @@ DV_TESTS ?= \
   edc_busy.1 \
   train_accuracy.1 train_accuracy.2 train_accuracy.3 train_accuracy.4 \
   train_accuracy.5 train_accuracy.6 train_accuracy.7 train_accuracy.8 \
+  train_accuracy.9 train_accuracy.10 train_accuracy.11 train_accuracy.12 \
+  train_accuracy.13 train_accuracy.14 train_accuracy.15 train_accuracy.16 \
   dead_lane.1 \
   train_restart.1 \
   refresh_during_training.1 \
   write_wrap.1 \
-  $(DV_TESTS_UPD)
+  $(DV_TESTS_UPD) \
+  $(DV_TESTS_TRK) \
+  $(DV_TESTS_EYE) \
+  $(DV_TESTS_REG)
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -74,6 +85,8 @@ DV_OBJ     := $(DV_BUILD)/obj_$(DV_SIM)
 DV_ALT_OBJ := $(DV_BUILD)/obj_$(DV_SIM)_alt
 DV_BIN     := $(DV_OBJ)/Vtb
 DV_ALT_BIN := $(DV_ALT_OBJ)/Vtb
+DV_MIN_OBJ := $(DV_BUILD)/obj_$(DV_SIM)_min
+DV_MIN_BIN := $(DV_MIN_OBJ)/Vtb
 DV_MODEL_BIN := $(DV_BUILD)/model_test
 
 DV_INCS    := -I$(abspath $(DV_TB)) -I$(abspath sw)
@@ -106,6 +119,14 @@ $(DV_ALT_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS) $(DV_ALT_VH)
 	  > $(DV_BUILD)/build_$(DV_SIM)_alt.log 2>&1 || \
 	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM)_alt.log; exit 1; }
 
+# Minimal build, eye scanner and tracker left out
+$(DV_MIN_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS)
+	@mkdir -p $(DV_MIN_OBJ)
+	@rm -f $(addprefix $(DV_MIN_OBJ)/,$(DV_TB_OBJS))
+	$(call dv_verilate,$(DV_MIN_OBJ),-GPK_EYESCAN_EN=0 -GPK_TRACKER_EN=0) \
+	  > $(DV_BUILD)/build_$(DV_SIM)_min.log 2>&1 || \
+	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM)_min.log; exit 1; }
+
 $(DV_MODEL_BIN): $(DV_MODELS) $(DV_TB)/model_test.cpp $(DV_HDRS)
 	@mkdir -p $(DV_BUILD)
 	$(CXX) $(DV_CFLAGS) $(DV_INCS) -o $@ $(DV_MODELS) $(DV_TB)/model_test.cpp
@@ -123,13 +144,14 @@ DV_STATUS  := $(addprefix $(DV_RESULTS)/,$(addsuffix .status,$(DV_TESTS)))
 
 dv_name = $(basename $(1))
 dv_seed = $(patsubst .%,%,$(suffix $(1)))
-dv_bin  = $(if $(filter %_alt,$(call dv_name,$(1))),$(DV_ALT_BIN),$(DV_BIN))
+dv_bin  = $(if $(filter %_alt,$(call dv_name,$(1))),$(DV_ALT_BIN), \
+  $(if $(filter %_min,$(call dv_name,$(1))),$(DV_MIN_BIN),$(DV_BIN)))
 dv_env  = $(if $(filter %_alt,$(call dv_name,$(1))),env PK_CODE_VH=$(abspath $(DV_ALT_VH)),)
 dv_cmd  = $(if $(filter models,$(call dv_name,$(1))),$(DV_MODEL_BIN), \
   $(call dv_env,$(1)) $(call dv_bin,$(1)) +test=$(call dv_name,$(1)) \
   +verilator+rand+reset+2 +verilator+seed+$(call dv_seed,$(1)) +seed=$(call dv_seed,$(1)))
 
-.PHONY: test build run FORCE
+.PHONY: test build build-listed run FORCE
 
 test:
 	@mkdir -p $(DV_BUILD)
@@ -137,7 +159,10 @@ test:
 	@$(MAKE) -f dv/dv.mk --no-print-directory -k -j $(DV_JOBS) build || true
 	@$(MAKE) -f dv/dv.mk --no-print-directory -j $(DV_JOBS) run
 
-build: $(DV_BIN) $(DV_ALT_BIN) $(DV_MODEL_BIN)
+build: $(DV_BIN) $(DV_ALT_BIN) $(DV_MIN_BIN) $(DV_MODEL_BIN)
+
+# Only the binaries that the listed runs need, for a mutant's single run
+build-listed: $(sort $(foreach run,$(DV_TESTS),$(if $(filter models,$(call dv_name,$(run))),$(DV_MODEL_BIN),$(call dv_bin,$(run)))))
 
 # A failing run listed in the known-failures file is reported and counted as
 # failed, but does not fail the target. Every entry there gives its reason.

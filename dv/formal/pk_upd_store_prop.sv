@@ -521,6 +521,15 @@ module pk_upd_store_prop_set #(
 
   wire copies_ok = live == live_expect_q && shadow == shadow_expect_q && prev == prev_expect_q;
 
+  // Live before the edge and whether the clock held a write that may move it
+  logic [W-1:0] live_before_q;
+  logic         live_write_q;
+
+  always_ff @(posedge clk) begin
+    live_before_q <= live;
+    live_write_q  <= swap || rollback || (load && probe_en) || restore;
+  end
+
   // ==========================================================================
   // Code replaced by the last swap
   // ==========================================================================
@@ -568,6 +577,9 @@ module pk_upd_store_prop_set #(
       a_step : assert (row_q != ROW_STEP || copies_ok);
 
       a_keep : assert (row_q != ROW_NONE || copies_ok);
+
+      // Live moves only in a swap, a rollback, a training load or a restore
+      a_live_cause : assert (live == live_before_q || live_write_q);
 
       // AFE register from the owner's probe where enabled, live elsewhere
       a_afe : assert (afe == afe_expect_q);

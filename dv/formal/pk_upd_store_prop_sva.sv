@@ -399,6 +399,11 @@ module pk_upd_store_prop_set_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       row == ROW_NONE |=> $stable(live) && $stable(prev) && $stable(shadow));
 
+  // Live moves only in a swap, a rollback, a training load or a restore
+  a_live_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(swap || rollback || (load && probe_en) || restore) |=> $stable(live));
+
   // AFE register from the owner's probe where enabled, live elsewhere
   a_afe :
   assert property (@(posedge clk) disable iff (!rst_n)

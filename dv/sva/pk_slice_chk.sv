@@ -371,6 +371,69 @@ module pk_slice_chk (
   else $error("pk_slice_chk: acknowledge held past ACK_LATENCY after the request fell");
 
   // ==========================================================================
+  // Threshold codes in refresh gaps
+  // ==========================================================================
+  // A tracker probe lies at most half a 128-code eye from live, so a probe
+  // wrapped past either end of the DAC range shows on the port as a jump of
+  // more than 64 codes. A rollback may return to the code before the last
+  // tracking swap, which is kept here.
+  logic [125:0] thu_q;
+  logic [125:0] thl_q;
+  logic [125:0] thu_prev;
+  logic [125:0] thl_prev;
+
+  wire          swap_window = dfi_phyupd_req && dfi_phyupd_type == 2'd0 && (granted || grant);
+  wire          gap_checked = run && dfi_init_complete && owned_by_gap &&
+                              !(dfi_phyupd_req && dfi_phyupd_type != 2'd0);
+
+  always_ff @(posedge pk_clk or negedge pk_rst_n) begin
+    if (!pk_rst_n) begin
+      thu_q    <= thu_reset;
+      thl_q    <= thl_reset;
+      thu_prev <= thu_reset;
+      thl_prev <= thl_reset;
+    end else begin
+      thu_q <= afe_thr_upper;
+      thl_q <= afe_thr_lower;
+      for (int l = 0; l < 18; l++) begin
+        if (swap_window && afe_thr_upper[7*l+:7] != thu_q[7*l+:7])
+          thu_prev[7*l+:7] <= thu_q[7*l+:7];
+        if (swap_window && afe_thr_lower[7*l+:7] != thl_q[7*l+:7])
+          thl_prev[7*l+:7] <= thl_q[7*l+:7];
+      end
+    end
+  end
+
+  function automatic logic code_near(input logic [6:0] code, input logic [6:0] last);
+    return (code > last ? code - last : last - code) <= 7'd64;
+  endfunction
+
+  always_ff @(posedge pk_clk) begin
+    if (gap_checked) begin
+      for (int l = 0; l < 18; l++) begin
+        assert (code_near(afe_thr_upper[7*l+:7], thu_q[7*l+:7]) ||
+                afe_thr_upper[7*l+:7] == thu_prev[7*l+:7])
+        else
+          $error(
+              "pk_slice_chk: lane %0d upper threshold jumped from %0d to %0d in a refresh gap",
+              l,
+              thu_q[7*l+:7],
+              afe_thr_upper[7*l+:7]
+          );
+        assert (code_near(afe_thr_lower[7*l+:7], thl_q[7*l+:7]) ||
+                afe_thr_lower[7*l+:7] == thl_prev[7*l+:7])
+        else
+          $error(
+              "pk_slice_chk: lane %0d lower threshold jumped from %0d to %0d in a refresh gap",
+              l,
+              thl_q[7*l+:7],
+              afe_thr_lower[7*l+:7]
+          );
+      end
+    end
+  end
+
+  // ==========================================================================
   // Read data and init
   // ==========================================================================
   property p_err_with_valid;
