@@ -101,7 +101,7 @@ esac
 dv_args=(DV_FILELIST="$work/rtl/pk_slice.f" DV_BUILD="$work/dv" DV_TESTS="$test"
          DV_TIMEOUT="$timeout_s")
 
-if ! make -f dv/dv.mk --no-print-directory build "${dv_args[@]}" > "$work/build.log" 2>&1; then
+if ! make -f dv/dv.mk --no-print-directory build-listed "${dv_args[@]}" > "$work/build.log" 2>&1; then
   no_verdict "build failed, see $work/build.log"
 fi
 make -f dv/dv.mk --no-print-directory run "${dv_args[@]}" > "$work/run.log" 2>&1 || true

@@ -4,10 +4,10 @@
 # ============================================================================
 # Usage: dv/mutants/run.sh
 #
-# Runs apply.sh on each row with a test, a few at a time, and ends with the
-# line "N killed, M survived, K without verdict". Rows listed in waivers.tsv
-# may survive. Exits non-zero on any other survivor or any row without a
-# verdict.
+# Runs apply.sh on each row with a test, and prove.sh on each row whose test
+# is "proof", a few at a time, and ends with the line "N killed, P proved
+# equivalent, M survived, K without verdict". Rows listed in waivers.tsv may
+# survive. Exits non-zero on any other survivor or any row without a verdict.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -20,14 +20,26 @@ ids=$(awk -F'\t' 'NR > 2 && $7 != "" { print $1 }' "$table")
 [ -n "$ids" ] || { echo "run.sh: no row names a test"; echo "0 killed, 0 survived, 0 without verdict"; exit 1; }
 
 mkdir -p build/mutants
-printf '%s\n' $ids | xargs -P "$jobs" -I{} sh -c 'dv/mutants/apply.sh {} > build/mutants/{}.verdict 2>&1 || true'
+run_row() {
+  local id=$1 test
+  test=$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")
+  if [ "$test" = proof ]; then
+    dv/mutants/prove.sh "$id"
+  else
+    dv/mutants/apply.sh "$id"
+  fi
+}
+export -f run_row
+export table
+printf '%s\n' $ids | xargs -P "$jobs" -I{} bash -c 'run_row {} > build/mutants/{}.verdict 2>&1 || true'
 
-killed=0; survived=0; none=0; bad=0
+killed=0; proved=0; survived=0; none=0; bad=0
 for id in $ids; do
   verdict=$(tail -n 1 "build/mutants/$id.verdict")
   echo "$verdict"
   case $verdict in
     "$id killed") killed=$((killed + 1)) ;;
+    "$id equivalent") proved=$((proved + 1)) ;;
     "$id survived")
       survived=$((survived + 1))
       if ! { [ -f "$waivers" ] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; }; then
@@ -37,5 +49,5 @@ for id in $ids; do
     *) none=$((none + 1)); bad=1 ;;
   esac
 done
-echo "$killed killed, $survived survived, $none without verdict"
+echo "$killed killed, $proved proved equivalent, $survived survived, $none without verdict"
 exit "$bad"
