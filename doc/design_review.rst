@@ -27,14 +27,14 @@ not yet written is listed in the known issues of the README.
      - Serious
      - The write phase is the TX symbol delay and TX PI with a carry, held in
        live, shadow and previous and swept over 1.5 UI.
-     - ``write_wrap`` (training); tracking across a wrap not yet written
+     - ``write_wrap`` (training) and ``track_wrap`` (tracking across a wrap)
    * - 2
      - Counting only acknowledge to dropped request, the window with an
        in-window verify blocks traffic for 43 to 52 clocks at 70% occupancy.
      - Serious
      - The window is drain, swap and release only. The verify is the first
        training burst of the next refresh gap.
-     - ``update_cost`` at RL 8 and RL 16, not yet written
+     - ``update_cost`` (RL 8) and ``update_cost_rl16``
    * - 3
      - A write's CRC still on the EDC lanes at the swap gives a false CRC
        failure or pushes the window past its deadline.
@@ -55,13 +55,13 @@ not yet written is listed in the known issues of the README.
      - Serious
      - Shadow steps are posted when the gap ends and no request is raised
        while a gap is in use.
-     - ``gap_step``, not yet written
+     - ``track_gap_step``
    * - 6
      - Tracker probes at centre 118 plus 15 run past code 127.
      - Serious
      - Both sides use the smaller of D and the distance to the range end, and
        below a floor the accumulator holds and the limit flag is set.
-     - ``track_range``, not yet written
+     - ``track_range``
    * - 7
      - A retrain holds the acknowledge for tens of thousands of clocks with no
        REF, so the array loses data.
@@ -74,14 +74,15 @@ not yet written is listed in the known issues of the README.
      - Serious
      - Dead lanes and the CRC of a group that holds one feed no alarm, and the
        retrain count clears once alarms clear.
-     - ``dead_lane_alarm``, not yet written
+     - ``dead_lane_alarm`` (150,000 clocks), ``both_eyes_closed`` (500,000
+       clocks) and ``escalation`` (the retrain count)
    * - 9
      - The refresh-gap schedule overflows tRFC at RL 16 when each probe waits
        for the settle time before its command.
      - Serious
      - Commands are timed so that the burst follows the settle time, and the
        write phase has gaps of its own.
-     - ``gap_rl16``, not yet written
+     - ``probe_in_delay`` and ``gap_last_restore`` at RL 16, ``track_rl16``
    * - 10
      - Three kept words cannot serve a word delay of 2 with a non-zero slip.
      - Minor
@@ -94,21 +95,21 @@ not yet written is listed in the known issues of the README.
      - Minor
      - A rollback copies previous into shadow and clears the lane's
        accumulators.
-     - ``rollback_once``, not yet written
+     - ``rollback_once``
    * - 12
      - A WR issued at the end of tRFC reaches the pins within the settle time
        of a probe that was restored for reads only.
      - Minor
      - Probes are restored early enough for the controller's first read or
        write.
-     - ``gap_rl16`` with a WR first, not yet written
+     - ``gap_last_restore`` (a RD or WR at exactly tRFC) and ``track_rl16``
    * - 13
      - The retrain bound did not say which window it waits for, and a tracking
        backoff could delay it.
      - Minor
      - The window in progress is finished, a pending tracking request is
        withdrawn, and no backoff applies.
-     - ``alarm_mid_update`` and ``alarm_in_denial``, not yet written
+     - ``alarm_mid_update`` and ``alarm_in_denial``
 
 2 Second Review
 ===============
@@ -138,21 +139,21 @@ outcome for each.
      - Serious
      - After any withdrawal the request stays low until the acknowledge has
        been low for ACK_LATENCY clocks.
-     - ``late_ack_withdrawn``, not yet written
+     - ``late_ack_withdrawn``
    * - S3
      - A pending retrain request suppresses the refresh-gap check that would
        roll back a bad swap.
      - Serious
      - The first gap after a swap always verifies and rolls back, with a
        request pending or not. Only the dither probes are skipped.
-     - ``bad_override_alarm``, not yet written
+     - ``bad_override_alarm``
    * - S4
      - Forced write gaps after every write-phase change starve read-phase and
        threshold tracking.
      - Serious
      - The four-gap cycle is fixed. A receive gap after a write-phase change
        measures its centre with WRTR then RDTR.
-     - ``tracking_drift``, not yet written
+     - ``track_drift``
    * - S5
      - Near the end of the DAC range the clipped probes both land inside the
        eye, so tracking stops long before the limit flag is set.
@@ -160,11 +161,11 @@ outcome for each.
      - A side closer to its range end than D is not probed. Both probe points
        go to the other side's trained eye edge and vote against the pass
        tolerance: both failing moves toward the rail, both passing moves away.
-     - ``track_range``, not yet written
+     - ``track_range``
    * - S6
      - Errors from before a retrain remain in a long monitor window and
        trigger further retrains of a healthy link.
      - Serious
      - The windowed buckets and alarms of every lane and the slice are cleared
        when a retrain completes. The exact counters are kept.
-     - ``retrain_window_clear``, not yet written
+     - ``retrain_window_clear``

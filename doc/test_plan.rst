@@ -106,7 +106,7 @@ edc_busy                   1          Six tracking windows by register override 
                                       one clock after a WR. Swap to the override      (partly)
                                       values, no CRC failure counted, at most 32
                                       clocks of blocked traffic per window.
-train_accuracy             1 to 8     Training from reset with the default sweep      Target 1
+train_accuracy             1 to 16    Training from reset with the default sweep      Target 1
                                       settings, on channels with skew up to 4 UI,
                                       offsets up to 20 codes and moderate noise.
                                       Every read and write phase within 2 PI steps
@@ -294,37 +294,313 @@ gap_last_restore       1      As probe_in_delay with the controller's first     
                               and at RL 4 with SETTLE 8.
 probe_then_rdtr        1      As probe_in_delay at SETTLE 4, 8 and 12. Least    C11
                               settle margin of every tracker RDTR printed.
+update_deadline        1      A controller that keeps issuing reads through a   Deadline
+                              granted tracking window, at WIN_DEADLINE 64 and
+                              20, then one that also drops its acknowledge 10
+                              clocks after the grant. The request falls in the
+                              clock after the deadline clock or after the
+                              clock of the dropped acknowledge, no AFE change,
+                              live, shadow and previous kept, UPD_DEADLINE and
+                              PROTO bit 0. The retry rises ACK_LATENCY +
+                              BACKOFF after the fall and swaps the overrides
+                              in. Then two swaps in a row with TRACK.ENABLE
+                              clear: the second request follows MIN_INTERVAL
+                              after the first, with no refresh gap between.
+update_refresh         1      A tracking request high across a controller REF   Corner case
+                              and granted 20 clocks into its gap: swap inside
+                              the gap, the request falls H clocks after the
+                              swap, no other AFE change in the gap.
+                              UPDATE_REQ 20 clocks into a gap: the request
+                              rises no sooner than tRFC + 2 after the REF.
+                              UPDATE_REQ written from 6 clocks before to 6
+                              after a REF: every request rises at most 2
+                              clocks after the REF or tRFC + 2 or more after
+                              it, both cases are seen, and an early one is
+                              swapped in inside the gap. A grant in the clock
+                              of a REF: REF passed to the DRAM, PROTO bit 0,
+                              swap taken.
+update_refresh_verify  1      Trained, tracker on. A request high across a      Corner case
+                              REF and granted in its gap: no AFE change in the
+                              gap but the swap, where the gap before it holds
+                              probes. An upper threshold 32 codes above live
+                              swapped in by a grant in the clock of a REF: not
+                              rolled back in that REF's gap, rolled back in
+                              the gap of the next REF to the exact pre-swap
+                              value, no tracking request before that gap has
+                              ended, ROLLBACK and PROTO bit 0.
+bad_override_alarm     1      Trained, tracker on, LANE_ALARM 8, BUCKET_LOG2    Second review
+                              8. An upper threshold 32 codes above live raises  S3
+                              the lane alarm and the controller denies the
+                              retrain request. Rollback inside the first
+                              refresh gap with that request high, ROLLBACK,
+                              live, shadow and previous equal to the pre-swap
+                              value, retrain state 1, the lane alarm clear
+                              within 18 buckets of the rollback and no
+                              further errors, then the retrain granted.
+both_eyes_closed       1      Trained with both eyes of one DQ lane closed,     Finding 8,
+                              tracker on. LANE_DEAD, LANE_PASS, LANE_STAT with  corner case
+                              failing step 3 and DEAD_LANE. Then 500,000
+                              clocks of traffic at the default alarm levels:
+                              the lane's AFE codes and live settings never
+                              change, no tracker flag, no ALARMS bit, no
+                              retrain request, SLICE_WINDOW zero, the lane's
+                              errors and its group's CRC failures counted, and
+                              the other lanes' data correct. A healthy lane of
+                              the other group then gets a retrain and the lane
+                              stays dead.
 =====================  =====  ================================================  ==============
 
-5 Tests Not Yet Written
-=======================
+4.3 Minimal Build
+-----------------
 
-The tests below wait for the drift tracker to be verified at the top level.
-They are part of the plan.
+The tests below run on a second build of the slice with ``PK_EYESCAN_EN`` and
+``PK_TRACKER_EN`` at 0. A test whose name ends in ``_min`` runs on that build.
 
-=========================  ==============================================  =============
-Test                       Checks                                          Covers
-=========================  ==============================================  =============
-track_drift                Timing drift of one step per 10,000 clocks and  Target 2
-                           thresholds of one code per 20,000 clocks,
-                           500,000 clocks of traffic at 70% occupancy.
-                           Every setting within 3 codes of the centre, no
-                           data lost.
-track_wrap                 A write eye drifting across a TX PI wrap is     Finding 1
-                           followed.
-track_range                Drift pushing one threshold to code 127 and     Finding 6,
-                           another to code 0. Limit flags and interrupts,  case S5
-                           no probe outside the DAC range.
-track_gap_step             A refresh gap in which a shadow step is due.    Finding 5
-                           The update follows the gap.
-track_rl16                 Tracking at RL 16 with the default tRFC, every  Findings 9,
-                           probe restored before the first controller      12
-                           burst after refresh, with a RD and a WR as
-                           that burst
-update_deadline            A controller that breaks the bus rules inside   Deadline
-                           a window. UPD_DEADLINE, no swap.
-update_refresh             An update request meeting a refresh gap.        Corner case
-bad_override_alarm         A bad swap that raises an alarm is rolled back  Case S3
-                           in the next gap while the retrain request is
-                           pending.
-=========================  ==============================================  =============
+=====================  =====  ================================================  ==============
+Test                   Seeds  Stimulus and checks                               Covers
+=====================  =====  ================================================  ==============
+train_min              1      Training from reset. Every lane passed, phases    Target 1
+                              within 2 PI steps and thresholds within 2 codes
+                              of the analytic centre, then traffic with no
+                              request and no AFE change.
+traffic_min            1      Restore with TRACK at its reset value, then       Reduced build
+                              50,000 clocks of traffic with refresh. No
+                              request, no AFE change, no RDTR, no tracker flag
+                              or interrupt, PROTO zero.
+update_min             1      As update_cost with 100 updates                   Target 3
+monitor_exact_min      1      As monitor_exact                                  Target 4
+alarm_retrain_min      1      As alarm_retrain                                  Target 4
+absent_units_min       1      EYE_CFG kept, EYE_START and EYE_ABORT ignored     Reduced build
+                              (no request, EYE_BUSY and EYE_STATUS zero), the
+                              RAM window reads zero without error after a
+                              write. TRACK and VERIFY kept, and an override
+                              with TRACK.ENABLE set raises no request. A bad
+                              override swapped in by UPDATE_REQ stays live
+                              through three refresh gaps with no AFE change,
+                              and a second UPDATE_REQ straight after a swap is
+                              served after MIN_INTERVAL.
+=====================  =====  ================================================  ==============
+
+5 Drift Tracking Tests
+======================
+
+5.1 Set-up
+----------
+
+These tests run the drift tracker on the whole slice. Each one trains from
+reset, so the tracker starts from trained eye edges, and then switches on the
+channel model's drift. Read and write timing drift by one PI step per 10,000
+clocks and both thresholds of every lane by one DAC code per 20,000 clocks.
+The direction is drawn for every lane and parameter, a threshold whose centre
+would leave codes 12 to 115 drifts the other way, and about a third of the
+lane parameters reverse at a random clock in the middle half of the run. The
+controller runs random reads and writes at 70% occupancy, issues REF every
+tREFI and grants every request at once.
+
+Every 1,000 clocks the test reads LIVE_RX and LIVE_TX of every lane and
+compares the read phase, write phase and both thresholds with the channel
+model's analytic eye centre at that clock. A setting more than 3 steps or
+codes from its centre fails the test. Each run prints the largest error of
+each kind, the number of tracking requests and swaps, the reads checked, and
+the reads and writes lost, which must be zero.
+
+5.2 Tests
+---------
+
+The tracking tests are listed in the table below.
+
+=================  ======  ================================================  =============
+Test               Seeds   Checks                                            Covers
+=================  ======  ================================================  =============
+track_drift        1, 2,   500,000 clocks of drift and traffic at CMD_DELAY  Target 2,
+                   3       4, RL 8 and WL 2. Every setting within 3 of its   case S4
+                           centre at every sample, no read or write lost,
+                           every read with an open eye correct, at least
+                           one swap, no PROTO bit, timeout, deadline, alarm
+                           or escalation.
+track_drift_max    1       As track_drift for 200,000 clocks at CMD_DELAY    Target 2
+                           8, RL 16, WL 8 and WCRCL 8
+train_latency      1       Training and 120,000 clocks of tracking at        Targets 1
+                           CMD_DELAY 1, RL 4, WL 4, WCRCL 1, at CMD_DELAY    and 2
+                           4, RL 4, WL 1, WCRCL 1 and at CMD_DELAY 8, RL
+                           16, WL 8, WCRCL 8, each from reset. Trained
+                           settings within 2 of the centre, all lanes
+                           passed, training within 400,000 clocks, then
+                           the checks of track_drift.
+track_restore      1       Training, then every lane's live settings, the    Restore
+                           eye edges and the gate read out, reset, edges
+                           written back, restore. Edges and live settings
+                           read back as written, data written before the
+                           reset reads back, then 150,000 clocks with the
+                           checks of track_drift.
+track_range        1       One lane's upper centre starts at code 108 and    Finding 6,
+                           another lane's lower centre at code 20, and       case S5
+                           both drift one code per 20,000 clocks past the
+                           ends of the DAC range. The limit flags of these
+                           two lanes and no other, the LIMIT interrupt and
+                           ``irq``, no threshold code on the ports crossing
+                           the middle of the range, every setting within 3
+                           of its centre while the centre lies within the
+                           range, data correct while the eye is open.
+track_wrap         1       Write eyes of every other DQ lane start 4 steps   Finding 1
+                           from a TX PI wrap and drift 11 steps across it,
+                           half down and half up. Each live write phase
+                           carries into the symbol delay, and the checks
+                           of track_drift hold.
+track_gap_step     1       Shadow overrides written at clocks 0 to tRFC - 2  Finding 5
+                           of refresh gaps. No tracking request rises in a
+                           gap, and each override is requested after its
+                           gap ends and before the next REF.
+track_rl16         1       RL 16 and tRFC 160. The controller's first burst  Findings 9
+                           after each of 30 REF is a RD, and after 30 more   and 12
+                           a WR, issued at exactly tRFC. The AFE codes its
+                           samples or words meet are the settings before
+                           the REF or the live ones after it, never a
+                           probe, in gaps where those lanes were probed.
+=================  ======  ================================================  =============
+
+The port checker adds one assertion for these tests. In a refresh gap while
+``dfi_init_complete`` is high and no retrain or eye scan is requested, a
+threshold code never moves more than 64 codes in one clock, except back to
+the code it held before the last tracking swap. A probe wrapped past an end
+of the DAC range would move further.
+
+6 Eye-Scan and Pattern Tests
+============================
+
+6.1 Set-up
+----------
+
+These tests train from reset with the tracker off and request scans through
+EYE_CFG and CTRL.EYE_START. A port watch records every PHY-update request and,
+while a granted eye-scan window is open, fails the test when any lane other
+than the scanned one, or the other slicer of the scanned lane, changes an AFE
+code. The RAM is read through APB once the window has ended.
+
+The expected count of every point comes from the channel model. At the
+point's read phase and DAC code, with the other slicer at its live code, the
+model gives the share of symbols whose scanned slicer bit is wrong, averaged
+over all data patterns of the five symbols that reach the sample, and the
+expected count is that share times the symbols probed. A point whose expected
+count is below 10^-6 must read 0, one above 20 must read more than 0, and one
+above 400 must read 255. A point passes with at most one error. The edges of
+the passing region along the row of the model's threshold centre and along
+the column of its phase centre must lie within 2 steps and 2 codes of the
+model's own edges, where a pass is as likely as a fail (an expected count of
+1.678). The edges of the published eye are printed beside them. At one burst
+a point the expected count grows by only about half a count a code near an
+edge, so a correct scan misses by 3 codes in a few percent of columns. Edges
+are therefore checked only on scans of BURSTS 4 or more, and every such scan
+in these tests runs at BURSTS 15.
+
+Forced symbol errors flip the scanned slicer bit of chosen samples of every
+RDTR burst through the channel model's injection. The pattern watch follows
+the DRAM command port with generators of its own, loaded from the seed MRW
+commands and stepped on every RDTR, and checks the source of every lane of
+every RDTR: the lane's own PRBS on victims and the aggressor PRBS on the other
+lanes, on all 18 lanes in PRBS mode and on the EDC lanes in the write-phase
+step, and the fixed pattern on every lane in the gate step.
+
+6.2 Tests
+---------
+
+The eye-scan and pattern tests are listed in the table below.
+
+====================  ======  ================================================  =============
+Test                  Seeds   Checks                                            Covers
+====================  ======  ================================================  =============
+eye_scan              1, 2    Upper and then lower eye of lane 10 (seed 1) or   Eye scanner
+                              EDC lane 17 (seed 2) at BURSTS 15 under 70%
+                              traffic. PENDING after EYE_START, EYE_BUSY,
+                              EYE_STATUS lane and slicer and a RAM read
+                              refused with ``pslverr`` while the scan runs,
+                              exactly 8,192 x BURSTS RDTR, every PI code and
+                              every DAC code of the scanned slicer used, REF
+                              at most tREFI apart. Afterwards RESULT
+                              complete, EYE_DONE and ``irq``, live, shadow and
+                              previous unchanged, every point and both edges
+                              against the model, every read correct, no error
+                              counted.
+eye_scan_abort        1       A complete lower-eye scan at BURSTS 0 (one        Eye scanner
+                              burst). An upper-eye scan aborted by EYE_ABORT
+                              and another by a monitor alarm (LANE_ALARM 0):
+                              request down within 128 clocks or the tRFC
+                              rule, RESULT aborted, EYE_DONE, settings kept,
+                              every changed point consistent with the
+                              aborted scan and no more of them than its RDTR
+                              count, then the retrain request, ALARM and
+                              TRAIN_DONE. A later scan at BURSTS 15 is
+                              complete and correct.
+eye_scan_denied       1       Controller never grants. Three withdrawals after  Eye scanner,
+                              exactly RESP_TIMEOUT, retry ACK_LATENCY +         handshake
+                              BACKOFF later, UPD_TIMEOUT, PENDING kept and no
+                              result or EYE_DONE, a second EYE_START ignored,
+                              no RDTR. EYE_ABORT while waiting ends the next
+                              granted window without a scan, RAM and
+                              settings unchanged. A later scan whose
+                              EYE_CFG is rewritten to another lane's lower
+                              eye at BURSTS 15 while it is denied scans that
+                              eye.
+eye_scan_dead_lane    1       EYE_START for the dead lane (both eyes) and for   Dead lane
+                              lane 20: RESULT refused, EYE_DONE, no request,
+                              no RDTR, RAM and settings unchanged. A request
+                              for a live lane whose EYE_CFG names the dead
+                              lane at the grant is refused there, with no
+                              RDTR.
+eye_scan_training     1       EYE_START during the initial training is          Eye scanner,
+                              refused with no request. EYE_START during a       training
+                              retrain stays pending with the refused result
+                              kept, its request rises only after the retrain
+                              and the scan at BURSTS 15 is complete and
+                              correct.
+aggressor_victim      1       AGGRESSOR_EN with one DQ and one EDC victim,      Pattern
+                              from reset. Every RDTR of training and scans      engine,
+                              carries the sources of section 9.8 of the         target 1
+                              interface specification, all lanes pass within
+                              2 steps and 2 codes, a victim-lane scan at
+                              BURSTS 15 against the model, and a lower-eye
+                              scan of an aggressor lane at BURSTS 2 with two
+                              forced errors a burst on that lane and three
+                              on both victims. Every point well inside the
+                              eye reads exactly 4.
+====================  ======  ================================================  =============
+
+7 Cover Points
+==============
+
+The cover points below are ``cover property`` statements in checkers bound
+to the units that make each event. Verilator counts them in every run of the
+coverage build, and ``make coverage`` reports each count. A point that is
+never hit, or whose checker is missing from the build, fails the target.
+The points and the tests written to reach them are listed in the table
+below.
+
+=======================  ==================================================  ======================
+Cover point              Event                                               Test
+=======================  ==================================================  ======================
+c_win_swapped            Tracking window granted and swapped                 update_cost, traffic
+c_win_timeout            Tracking request withdrawn at RESP_TIMEOUT          update_timeout,
+                                                                             update_denied
+c_win_denied             Granted window ended by the acknowledge falling     late_ack_withdrawn,
+                         before the swap                                     update_deadline
+c_win_deadline           Granted window ended at WIN_DEADLINE with a lane    update_deadline
+                         busy
+c_escalation             Alarm crossing after RETRAIN_LIMIT retrains         escalation
+c_alarm_mid_update       Alarm crossing while a granted tracking window      alarm_mid_update
+                         drains or holds
+c_update_refresh         Refresh gap starting while a tracking request is    update_refresh
+                         high
+c_retrain_in_denial      Alarm crossing while a tracking request waits for   alarm_in_denial
+                         its grant
+c_retrain_denied         Retrain request withdrawn at RESP_TIMEOUT           alarm_in_denial
+c_gap_receive_upper      Tracker gap of the upper-threshold receive kind     traffic, track_drift
+c_gap_write_first        Tracker gap of the first write kind                 traffic, track_drift
+c_gap_receive_lower      Tracker gap of the lower-threshold receive kind     traffic, track_drift
+c_gap_write_second       Tracker gap of the second write kind                traffic, track_drift
+c_probe_clip             Probe decision with one side clipped at its range   track_range
+                         end
+c_threshold_range_end    Threshold held at the floor near a DAC range end    track_range
+c_rollback               Lane rolled back after a swap                       rollback_once
+c_lane_dead              Lane marked dead with both eyes closed              dead_lane,
+                                                                             both_eyes_closed
+=======================  ==================================================  ======================

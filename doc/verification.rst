@@ -368,15 +368,17 @@ DV_BUILD      build/dv     Objects, logs and status files
 DV_TRACE      0            1 adds waveform dumping, and a run given
                            ``+trace=FILE`` writes every signal to FILE
 ============  ===========  ===================================================
+
 4 Formal Proofs
 ===============
 
 4.1 Method
 ----------
 
-Five units are proved with SymbiYosys on small configurations: the gate delay
-line, the write-CRC queue, the command path, the update handshake and the
-settings store. A formal wrapper instantiates each unit, drives every input
+Seven units are proved with SymbiYosys on small configurations: the gate
+delay line, the write-CRC queue, the command path, the update handshake, the
+settings store, the monitor's sliding window and the drift tracker's gap
+sequencer. A formal wrapper instantiates each unit, drives every input
 freely, holds the settings in small ranges and checks every property as an
 immediate assertion against a reference written from the specification. The
 wrapper starts in reset, and reset may assert again in any later clock. The
@@ -409,6 +411,11 @@ pk_upd_ctl      RESP_TIMEOUT 6, WIN_DEADLINE 4, ACK_LATENCY 2,      PDR
                 1 to 8 are held from reset, so H is 2 to 8
 pk_upd_store    Full size, 18 receive and 16 transmit lanes         k-induction,
                                                                     depth 1
+pk_mon_win      4 buckets of 4 bits and 3-bit events, so a bucket   k-induction,
+                saturates within three clocks                       depth 1
+pk_dft_ctl      tRFC 5 to 65,535, held from reset, with the         PDR
+                sequencer's gap count and bus ownership in the
+                wrapper, every other input free
 ==============  ==================================================  ============
 
 4.2 Properties
@@ -577,10 +584,64 @@ a_gate              The gate register takes the timing probe where enabled,
 a_track_diff        ``track_diff`` is high one clock after any lane that is
                     not dead has shadow apart from live
 a_train_load        ``train_load`` marks every restore and training load
+a_live_cause        Live changes only in a clock with a swap, a rollback, a
+                    training load or a restore
 ==================  ==========================================================
 
 The internal gate register has no port, so an assertion ties it to the
 reference to keep the induction at depth 1.
+
+4.2.6 Monitor window
+~~~~~~~~~~~~~~~~~~~~
+
+The reference keeps the window's buckets apart, each with its own events
+saturated at the bucket's largest value. A boundary shifts them and starts
+the bucket in progress with the events of its clock, and a clear empties
+them all. The sum trails the buckets by one clock. The properties are
+listed in the table below.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_sum_total         The sum equals the reference total of the bucket in
+                    progress and the 15 (here 3) closed buckets, so no event
+                    is lost or counted twice and an event that a saturated
+                    bucket refuses is never counted
+a_bucket_current,   The unit's buckets equal the reference buckets
+a_bucket_done
+a_sum_pending       The sum with the terms in flight equals the reference
+                    total of the current clock
+==================  ==========================================================
+
+The buckets have no port, so the last three tie them to the reference and
+keep the induction at depth 1.
+
+4.2.7 Tracker gap release
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper holds a copy of the sequencer's gap count and tracker ownership.
+A controller REF while the controller owns the bus opens a gap of tRFC - 1
+clocks, any REF restarts the count, and a controller command while the slice
+owns the bus takes the gap back and aborts the tracker in the next clock.
+Every other input of the gap sequencer is free, so bursts may never be
+accepted, lanes may stay busy and results may never return. The properties
+are listed in the table below.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_release           In every gap that it owns, the tracker pulses
+                    ``dft_gap_done`` no later than the clock in which
+                    ``seq_gap_left`` is 1, which is tRFC - 2 clocks after
+                    ``seq_gap_start``, so the sequencer never has to take the
+                    bus back at the gap's end
+a_cmd_owned         The tracker offers a command only while it owns the gap
+==================  ==========================================================
+
+At tRFC 4 and below the tracker hands the gap back one clock after it has
+ended, which a bounded check of the same wrapper finds 4 clocks after
+reset, so the proof starts at tRFC 5. The sequencer has then already taken
+the bus back at the gap's end.
 
 4.3 Results
 -----------
@@ -591,23 +652,27 @@ run proves every assertion of its wrapper together.
 ==========================  ============  ========  ========
 Run                         Kind          Result    Time (s)
 ==========================  ============  ========  ========
-pk_aln_gate.prove           PDR           Pass      37
-pk_aln_gate.cover           Cover         Pass      3
-pk_cod_wq.prove             PDR           Pass      5
-pk_cod_wq.cover             Cover         Pass      1
-pk_seq_cmd.prove            k-induction   Pass      9
-pk_seq_cmd.cover            Cover         Pass      2
-pk_upd_ctl.prove            PDR           Pass      9
-pk_upd_ctl.progress         PDR           Pass      6
-pk_upd_ctl.cover            Cover         Pass      3
-pk_upd_ctl.progress_cover   Cover         Pass      2
-pk_upd_store.prove          k-induction   Pass      34
-pk_upd_store.cover          Cover         Pass      15
+pk_aln_gate.prove           PDR           Pass      102
+pk_aln_gate.cover           Cover         Pass      5
+pk_cod_wq.prove             PDR           Pass      11
+pk_cod_wq.cover             Cover         Pass      2
+pk_seq_cmd.prove            k-induction   Pass      16
+pk_seq_cmd.cover            Cover         Pass      3
+pk_upd_ctl.prove            PDR           Pass      10
+pk_upd_ctl.progress         PDR           Pass      12
+pk_upd_ctl.cover            Cover         Pass      6
+pk_upd_ctl.progress_cover   Cover         Pass      3
+pk_upd_store.prove          k-induction   Pass      59
+pk_upd_store.cover          Cover         Pass      21
+pk_mon_win.prove            k-induction   Pass      4
+pk_mon_win.cover            Cover         Pass      2
+pk_dft_ctl.prove            PDR           Pass      8
+pk_dft_ctl.cover            Cover         Pass      5
 ==========================  ============  ========  ========
 
-All 12 runs pass in 72 seconds. The times were taken with other jobs on the
-machine and vary with its load, the gate line proof from 10 to 40 seconds. The
-store run spends about 25 seconds reading the full-size unit.
+All 16 runs pass in 137 seconds. The times were taken with other jobs on the
+machine and vary with its load, the gate line proof from 10 to over 170
+seconds. The store run spends about 25 seconds reading the full-size unit.
 
 4.4 Fault Check
 ---------------
@@ -616,8 +681,9 @@ store run spends about 25 seconds reading the full-size unit.
 copy of the RTL under ``build/formal/faults`` and reruns the proof named for
 it. A fault is caught only when that proof fails on one of the assertions
 named for it, and the counterexample is kept with the run. The store faults
-run a 4-clock bounded check of the same wrapper, because a depth-1 induction
-reports a failure without a trace from reset. Every assertion of section 4.2
+run a 4-clock bounded check of the same wrapper, and the window faults a
+12-clock one, because a depth-1 induction reports a failure without a trace
+from reset. Every assertion of section 4.2
 fails under at least one fault. The faults and the counterexamples found are
 listed in the table below, with the clock of the failure counted from the
 reset clock as 0.
@@ -682,9 +748,18 @@ store_gate_probe     Gate output ignores the probe                 2      a_gate
 store_dead_lane      Dead lanes ask for an update                  3      a_track_diff
 store_ov_field       Override takes the wrong field                2      a_override
 store_step_source    Tracker step takes the wrong lane field       2      a_step
-store_live_drift     Live follows shadow without a swap            3      a_keep
+store_live_drift     Live follows shadow without a swap            3      a_live_cause, a_step
 store_load_flag      Load flag misses a restore                    1      a_train_load
 store_gate_load      Gate load takes the restore value             2      a_gate_register
+win_sat_lost         Saturated bucket's refused events counted     4      a_sum_pending
+win_no_expiry        Oldest bucket never leaves the sum            6      a_sum_pending
+win_raw_events       Sum adds the events, not what the bucket      2      a_sum_pending, a_sum_total
+                     took
+win_bucket_order     Closed buckets shift the wrong way            3      a_bucket_done
+win_bucket_wraps     Bucket in progress wraps instead of           4      a_bucket_current
+                     saturating
+dft_late_release     Gap end seen at 1 clock left instead of 5     11     a_release
+dft_cmd_unowned      Command offered without ownership             8      a_cmd_owned
 ===================  ============================================  =====  ========================
 
 4.5 Simulation
@@ -702,12 +777,16 @@ a burst command issued in its own clock (fault ``ctl_swap_on_issue``) passes
 ``swap_with_command`` and every other unit test, because that test keeps
 lanes busy from earlier traffic.
 
-With all five checkers bound, the top-level tests ran under Verilator (27
-runs) and under the simulator (46 runs), and no checker assertion fired. The
-runs that failed (``train_accuracy`` seeds 6 and 8 under Verilator, and
-``smoke``, ``reset_mid_traffic``, ``rollback_once`` and ``monitor_exact``
-under the simulator) failed on their own checks. The command path checker has
-no unit testbench, so it runs only with the top-level tests.
+The checkers of ``dv/formal`` are bound into every top-level build by the
+testbench makefile, with the port checker and the cover points of the test
+plan, so every run of ``make test`` checks the proved properties at full
+size. The command path checker has no unit testbench, so it runs only with
+the top-level tests. Under the simulator, seven top-level runs were made
+with all seven checkers bound (seed 1 of ``traffic``, ``update_cost``,
+``rollback_once``, ``monitor_exact``, ``track_drift``, ``alarm_mid_update``
+and ``update_refresh``). Six passed and no checker assertion fired.
+``track_drift`` reached the 600-second run limit in its tracking phase, with
+no assertion up to then.
 
 4.6 Limits
 ----------
@@ -722,7 +801,137 @@ The proofs leave out the following:
 - MIN_INTERVAL, the verify rule, retrain escalation and the retrain request
   bound of the update controller, which its unit tests cover
 - Progress of a retrain or eye-scan window, whose end is the sequencer's
+- The monitor window above 4 buckets of 4 bits, which its bound checker
+  covers in simulation at the full 16 buckets of 16 bits
+- Gaps of tRFC 4 and below, and the tracker's probe timing and lane
+  decisions inside a gap
 
 The Pathankot-PHY Update Protocol, section 6, does not state the shadow after a
 swap and a tracker step of one clock. The proof takes the tracker step, as the
 row order implies.
+
+5 Netlist Checks
+================
+
+5.1 Equivalence
+---------------
+
+The synthesized slice (``make equiv``) and the routed netlist of every layout
+unit (``make pnr-equiv``) are proved equal to the RTL register by register,
+from the first clock on. A register may hold the complement of its partner,
+because the ASAP7 flip-flops with an asynchronous reset have an inverted
+output only. Synthesis removes register bits that keep their reset value in
+every reachable state, such as the unused bits of a masked register field,
+and registers that no output reads. The same bits are removed from the
+reference by an independent proof before the comparison, and the two counts
+of constants are logged side by side. Only a proof
+passes. A difference, no answer or a run that ends at its time budget of
+one hour fails.
+
+5.2 Netlist simulation
+----------------------
+
+Two runs take the netlist of ``make synth`` with the platform's cell models
+and the RAM model, as listed in the table below.
+
+==============  ==================================  ===========================
+Target          Stimulus                            Pass
+==============  ==================================  ===========================
+``pnr-reset``   Reset held for 8 clocks from        Every control output known
+                unknown register values, four       in each of the 64 clocks
+                states                              after reset
+``pnr-gate``    ``train_accuracy`` seed 1 in the    Exit 0, as in
+                C++ harness: full training, then    ``make test``
+                5,000 clocks of traffic
+==============  ==================================  ===========================
+
+The bound checkers read internal signals that synthesis flattens, so the
+``pnr-gate`` build leaves them out.
+
+5.3 Layout
+----------
+
+Every unit, and the top glue (reset synchronizer, DFI input register and
+termination) as ``pk_glue``, is laid out alone at the slow (WC) and fast (BC)
+corners with the slice's clock. Every port but the clock carries the slice's
+budget as separate maximum and minimum delays, as listed in the table below.
+
+==================  ==========  ==========
+Port                Maximum     Minimum
+==================  ==========  ==========
+Input               750 ps      30 ps
+Output              750 ps      -20 ps
+==================  ==========  ==========
+
+The asynchronous reset of the slice (``pk_rst_n``) reaches only the reset
+synchronizer and is not timed. A unit passes with every net routed, no router
+violation, no negative setup or hold slack at either corner, and its routed
+netlist proved equal. ``make pnr-report`` collects these figures into one
+table and fails on a missing report or section, or on a unit that does not
+pass.
+
+6 Coverage
+==========
+
+6.1 Method
+----------
+
+``make coverage`` builds the full slice with Verilator's line and user
+coverage, runs the top-level test list on it and runs the unit testbenches
+of the alignment unit, the update controller and the codec (both code
+tables) with the same flags. The runs of the second code table and of the
+minimal build are left out of the top-level list, because the figure is
+taken on the full build. A bound module writes the counts of each run when
+its model finishes. Only runs that pass add their counts, and the counts of
+one source location are joined over every instance and build.
+
+The target fails when lines or branches of the RTL are under 90%, or when a
+cover point of the test plan (section 7 of the test plan) is missing from
+the build or never hit. Cover points of other checkers are reported, and one
+that is in the build but never hit fails the target as well. The report
+gives the figures per file and per unit, every cover point with its count,
+and a last line of the form ``coverage: lines L%, branches B%, test plan
+cover points N of M hit, T s``.
+
+6.2 Exclusions
+--------------
+
+Two kinds of coverage points are left out, each listed with its reason in
+``dv/coverage_waivers.txt``: the constant functions that build the pattern
+engine's tables during elaboration, and the default arms of state machines
+whose every code is named and assigned. A waiver names its file, lines and
+a word of its first line, so a waiver that an RTL edit has moved stops the
+report.
+
+6.3 Results
+-----------
+
+The last run of ``make coverage`` was made on two cores of a shared machine
+and stopped after 86 minutes, while the tracking and eye-scan runs at the
+end of the list were still waiting. Four of those (``aggressor_victim``,
+``track_wrap``, ``track_range`` and ``eye_scan`` seed 1) were then run alone
+on the same instrumented build with the 1,800-second limit, and their counts
+were merged with the rest. The figures are listed in the table below.
+
+=====================================  ===================  ==================
+Figure                                 Measured             Target
+=====================================  ===================  ==================
+Top-level runs counted                 59 of 74             all
+Top-level runs over the 600-second     5 (track_drift       none
+limit of that run                      seeds 1 to 3,
+                                       both_eyes_closed,
+                                       update_cost_rl16)
+Top-level runs not made                10 (tracking and     none
+                                       eye-scan tests)
+Unit runs counted                      40 of 40             all
+Lines of the RTL                       555 of 579, 95.9%    90%
+Branches of the RTL                    960 of 1,006, 95.4%  90%
+Eye scanner lines and branches         72.7% and 84.4%      counted in the
+                                                            total
+Cover points of the test plan hit      17 of 17             all
+Build of the instrumented slice        15 minutes           none
+=====================================  ===================  ==================
+
+The target passes on these runs. The instrumented model runs several times
+slower than the plain build, so its run limit is now 1,800 seconds, and a
+whole run of the list takes well over an hour on two cores.
