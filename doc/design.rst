@@ -331,6 +331,13 @@ parameter whose step has not run since reset, the edges written to the EDGE
 registers are used instead, so a restored slice tracks like a trained one.
 Edges of zero width leave the lane unprobed.
 
+Every lane holds two probe-point pipelines. The first serves the parameter
+in hand and takes its range end from the staged parameter select. The second
+is built at the DAC width and always works on the lower threshold, which is
+probed together with the upper one. A lane forms the votes of both every
+clock from its registered sums, and the lower threshold is decided one clock
+after the upper, so the gap's decide strobe never reaches the vote adders.
+
 Commands are timed from the programmed CMD_DELAY, RL and WL. A read is
 sampled from CMD_DELAY + RL - 1 clocks after its issue and a write leaves the
 TX register CMD_DELAY + WL - 1 clocks after it, and the AFE code follows a

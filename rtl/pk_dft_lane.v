@@ -112,9 +112,6 @@ module pk_dft_lane #(
   localparam [2:0] MODE_EDGE_LO = PK_DFT_MODE_EDGE_LO;
   localparam [2:0] MODE_EDGE_HI = PK_DFT_MODE_EDGE_HI;
 
-  localparam [VW-1:0] RXPH_MAX = PK_RXPH_MAX[VW-1:0];
-  localparam [VW-1:0] DAC_MAX = PK_DAC_MAX[VW-1:0];
-  localparam [VW-1:0] TXPH_MAX = PK_TXPH_MAX[VW-1:0];
   localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
   localparam [ACC_W-1:0] ACC_ZERO = {ACC_W{1'b0}};
 
@@ -136,7 +133,6 @@ module pk_dft_lane #(
   reg [VW-1:0] value_sel;
   reg [VW-1:0] low_sel;
   reg [VW-1:0] high_sel;
-  reg [VW-1:0] max_sel;
   reg          has_sel;
 
   always @(*) begin
@@ -145,28 +141,24 @@ module pk_dft_lane #(
         value_sel = {{(VW - PK_DAC_W) {1'b0}}, live_thu};
         low_sel   = {{(VW - PK_DAC_W) {1'b0}}, edge_up_lo};
         high_sel  = {{(VW - PK_DAC_W) {1'b0}}, edge_up_hi};
-        max_sel   = DAC_MAX;
         has_sel   = 1'b1;
       end
       PAR_THL: begin
         value_sel = {{(VW - PK_DAC_W) {1'b0}}, live_thl};
         low_sel   = {{(VW - PK_DAC_W) {1'b0}}, edge_lo_lo};
         high_sel  = {{(VW - PK_DAC_W) {1'b0}}, edge_lo_hi};
-        max_sel   = DAC_MAX;
         has_sel   = 1'b1;
       end
       PAR_TXPH: begin
         value_sel = {{(VW - PK_TXPH_W) {1'b0}}, live_txph};
         low_sel   = {{(VW - PK_TXPH_W) {1'b0}}, edge_tx_lo};
         high_sel  = {{(VW - PK_TXPH_W) {1'b0}}, edge_tx_hi};
-        max_sel   = TXPH_MAX;
         has_sel   = (HAS_TX != 0);
       end
       default: begin
         value_sel = live_rxph;
         low_sel   = edge_rx_lo;
         high_sel  = edge_rx_hi;
-        max_sel   = RXPH_MAX;
         has_sel   = 1'b1;
       end
     endcase
@@ -191,16 +183,19 @@ module pk_dft_lane #(
   wire [         VW-1:0] up_s5;
   wire [         VW-1:0] down_s5;
 
-  pk_dft_point u_point (
+  pk_dft_point #(
+      .VW       (VW),
+      .FIXED_MAX(0)
+  ) u_point (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_trk_margin(cfg_trk_margin),
       .cfg_trk_floor (cfg_trk_floor),
       .cfg_trk_range (cfg_trk_range),
+      .sel           (sel_q),
       .value_sel     (value_sel),
       .low_sel       (low_sel),
       .high_sel      (high_sel),
-      .max_sel       (max_sel),
       .has_sel       (has_sel),
       .ref_ok        (ref_ok_q[sel_q]),
       .mode_s4       (mode_s4),
@@ -212,24 +207,27 @@ module pk_dft_lane #(
       .down_s5       (down_s5)
   );
 
-  wire [   2:0] lo_mode_s4;
-  wire [VW-1:0] lo_plus_s4;
-  wire [VW-1:0] lo_minus_s4;
-  wire          lo_up_ok_s5;
-  wire          lo_down_ok_s5;
-  wire [VW-1:0] lo_up_s5;
-  wire [VW-1:0] lo_down_s5;
+  wire [         2:0] lo_mode_s4;
+  wire [PK_DAC_W-1:0] lo_plus_s4;
+  wire [PK_DAC_W-1:0] lo_minus_s4;
+  wire                lo_up_ok_s5;
+  wire                lo_down_ok_s5;
+  wire [PK_DAC_W-1:0] lo_up_s5;
+  wire [PK_DAC_W-1:0] lo_down_s5;
 
-  pk_dft_point u_point_lo (
+  pk_dft_point #(
+      .VW       (PK_DAC_W),
+      .FIXED_MAX(PK_DAC_MAX)
+  ) u_point_lo (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_trk_margin(cfg_trk_margin),
       .cfg_trk_floor (cfg_trk_floor),
       .cfg_trk_range (cfg_trk_range),
-      .value_sel     ({{(VW - PK_DAC_W) {1'b0}}, live_thl}),
-      .low_sel       ({{(VW - PK_DAC_W) {1'b0}}, edge_lo_lo}),
-      .high_sel      ({{(VW - PK_DAC_W) {1'b0}}, edge_lo_hi}),
-      .max_sel       (DAC_MAX),
+      .sel           (PAR_THL),
+      .value_sel     (live_thl),
+      .low_sel       (edge_lo_lo),
+      .high_sel      (edge_lo_hi),
       .has_sel       (1'b1),
       .ref_ok        (ref_ok_q[PAR_THL]),
       .mode_s4       (lo_mode_s4),
@@ -244,32 +242,32 @@ module pk_dft_lane #(
   // ==========================================================================
   // Probe register
   // ==========================================================================
-  reg           rolled_q;
-  reg           prb_on_q;
-  reg           by_ref_q;
-  reg           part_q;
-  reg  [   2:0] mode_q;
-  reg  [   1:0] par_q;
+  reg rolled_q;
+  reg prb_on_q;
+  reg by_ref_q;
+  reg part_q;
+  reg [2:0] mode_q;
+  reg [1:0] par_q;
 
-  wire          part_d = !dead && !rolled_q && has_sel;
-  wire          probe_d = part_d && (mode_s4 != MODE_NONE) && (mode_s4 != MODE_LIMIT);
-  wire          joint_d = sel_q == PAR_THU;
-  wire          lo_part_d = !dead && !rolled_q;
-  wire          lo_probe_d = lo_part_d && (lo_mode_s4 != MODE_NONE) && (lo_mode_s4 != MODE_LIMIT);
+  wire part_d = !dead && !rolled_q && has_sel;
+  wire probe_d = part_d && (mode_s4 != MODE_NONE) && (mode_s4 != MODE_LIMIT);
+  wire joint_d = sel_q == PAR_THU;
+  wire lo_part_d = !dead && !rolled_q;
+  wire lo_probe_d = lo_part_d && (lo_mode_s4 != MODE_NONE) && (lo_mode_s4 != MODE_LIMIT);
 
   // Lower threshold of a threshold pair
-  reg           joint_q;
-  reg           lo_on_q;
-  reg  [VW-1:0] lo_value_q;
-  reg           lo_by_ref_q;
-  reg           lo_part_q;
-  reg  [   2:0] lo_mode_q;
+  reg joint_q;
+  reg lo_on_q;
+  reg [PK_DAC_W-1:0] lo_value_q;
+  reg lo_by_ref_q;
+  reg lo_part_q;
+  reg [2:0] lo_mode_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       joint_q     <= 1'b0;
       lo_on_q     <= 1'b0;
-      lo_value_q  <= {VW{1'b0}};
+      lo_value_q  <= {PK_DAC_W{1'b0}};
       lo_by_ref_q <= 1'b0;
       lo_part_q   <= 1'b0;
       lo_mode_q   <= MODE_NONE;
@@ -313,22 +311,19 @@ module pk_dft_lane #(
   assign prb_en_thu    = prb_on_q && (par_q == PAR_THU);
   assign prb_en_thl    = (prb_on_q && (par_q == PAR_THL)) || lo_on_q;
   assign prb_en_txph   = prb_on_q && (par_q == PAR_TXPH);
-  assign prb_value_thl = lo_on_q ? lo_value_q[PK_DAC_W-1:0] : prb_value[PK_DAC_W-1:0];
-
-  // The checker sees the full lower value, which never leaves the DAC range
-  wire             unused_lo = ^lo_value_q[VW-1:PK_DAC_W];
+  assign prb_value_thl = lo_on_q ? lo_value_q : prb_value[PK_DAC_W-1:0];
 
   // ==========================================================================
   // Error sums
   // ==========================================================================
-  reg  [SUM_W-1:0] sum_centre_q;
-  reg  [SUM_W-1:0] sum_loop_q;
-  reg  [SUM_W-1:0] sum_plus_q;
-  reg  [SUM_W-1:0] sum_minus_q;
-  reg  [SUM_W-1:0] lo_sum_plus_q;
-  reg  [SUM_W-1:0] lo_sum_minus_q;
+  reg [SUM_W-1:0] sum_centre_q;
+  reg [SUM_W-1:0] sum_loop_q;
+  reg [SUM_W-1:0] sum_plus_q;
+  reg [SUM_W-1:0] sum_minus_q;
+  reg [SUM_W-1:0] lo_sum_plus_q;
+  reg [SUM_W-1:0] lo_sum_minus_q;
 
-  reg  [      5:0] err_sel;
+  reg [      5:0] err_sel;
 
   always @(*) begin
     case (par_q)
@@ -450,8 +445,8 @@ module pk_dft_lane #(
   reg [         VW-1:0] down_q;
   reg                   lo_up_ok_q;
   reg                   lo_down_ok_q;
-  reg [         VW-1:0] lo_up_q;
-  reg [         VW-1:0] lo_down_q;
+  reg [   PK_DAC_W-1:0] lo_up_q;
+  reg [   PK_DAC_W-1:0] lo_down_q;
   reg                   decide_lo_q;
 
   // The step targets of the probed parameters are kept from the first
@@ -464,8 +459,8 @@ module pk_dft_lane #(
       down_q       <= {VW{1'b0}};
       lo_up_ok_q   <= 1'b0;
       lo_down_ok_q <= 1'b0;
-      lo_up_q      <= {VW{1'b0}};
-      lo_down_q    <= {VW{1'b0}};
+      lo_up_q      <= {PK_DAC_W{1'b0}};
+      lo_down_q    <= {PK_DAC_W{1'b0}};
     end else if (set_plus) begin
       up_ok_q      <= up_ok_s5;
       down_ok_q    <= down_ok_s5;
@@ -486,90 +481,127 @@ module pk_dft_lane #(
     end
   end
 
-  // Vote inputs: the lower threshold's in the clock of decide, so its vote
-  // is registered for the next clock
-  wire             vote_lo = decide && joint_q;
-  wire [      2:0] v_mode = vote_lo ? lo_mode_q : mode_q;
-  wire             v_by_ref = vote_lo ? lo_by_ref_q : by_ref_q;
-  wire [SUM_W-1:0] v_plus = vote_lo ? lo_sum_plus_q : sum_plus_q;
-  wire [SUM_W-1:0] v_minus = vote_lo ? lo_sum_minus_q : sum_minus_q;
-  wire [      1:0] v_par = vote_lo ? PAR_THL : par_q;
-  wire [REF_W-1:0] v_ref = ref_q[REF_W*v_par+:REF_W];
-
-  wire             fail_plus = v_plus > cfg_pass_tol;
-  wire             fail_minus = v_minus > cfg_pass_tol;
-  wire             both_fail = fail_plus && fail_minus;
-  wire             both_pass = !fail_plus && !fail_minus;
+  // Both votes are formed every clock from registers, so the decide strobe
+  // stays off the adders: the probed parameter's vote is taken in the clock
+  // of decide and the lower threshold's one clock later.
+  wire             fail_plus = sum_plus_q > cfg_pass_tol;
+  wire             fail_minus = sum_minus_q > cfg_pass_tol;
+  wire             lo_fail_plus = lo_sum_plus_q > cfg_pass_tol;
+  wire             lo_fail_minus = lo_sum_minus_q > cfg_pass_tol;
 
   // One-sided votes against the reference, with twice the pair's dead band
   // because they weigh twice the bursts
-  wire [REF_W-1:0] v_both = {1'b0, v_plus} + {1'b0, v_minus};
-  wire [  REF_W:0] both_dead = {1'b0, v_both} + {1'b0, VOTE_DEAD, 1'b0};
-  wire [  REF_W:0] ref_dead = {1'b0, v_ref} + {1'b0, VOTE_DEAD, 1'b0};
-  wire             more_than_ref = {1'b0, v_both} > ref_dead;
-  wire             less_than_ref = both_dead < {1'b0, v_ref};
+  wire [REF_W-1:0] ref_sel = ref_q[REF_W*par_q+:REF_W];
+  wire [REF_W-1:0] ref_lo = ref_q[REF_W*PAR_THL+:REF_W];
+  wire [REF_W-1:0] both_sum = {1'b0, sum_plus_q} + {1'b0, sum_minus_q};
+  wire [REF_W-1:0] lo_both_sum = {1'b0, lo_sum_plus_q} + {1'b0, lo_sum_minus_q};
 
-  // Vote +1 moves toward the plus side, -1 toward the minus side. The
-  // votes are registered: the sums settle one clock before the decision.
-  wire [  SUM_W:0] plus_dead = {1'b0, v_plus} + {1'b0, VOTE_DEAD};
-  wire [  SUM_W:0] minus_dead = {1'b0, v_minus} + {1'b0, VOTE_DEAD};
-  reg              vote_up;
-  reg              vote_down;
-  reg              vote_up_q;
-  reg              vote_down_q;
+  // Vote +1 moves toward the plus side, -1 toward the minus side
+  function automatic [1:0] vote_of;
+    input [2:0] mode;
+    input by_ref;
+    input [SUM_W-1:0] plus;
+    input [SUM_W-1:0] minus;
+    input [REF_W-1:0] both;
+    input [REF_W-1:0] ref_sum;
+    input fail_p;
+    input fail_m;
+    reg [SUM_W:0] plus_dead;
+    reg [SUM_W:0] minus_dead;
+    reg [REF_W:0] both_dead;
+    reg [REF_W:0] ref_dead;
+    reg           more_than_ref;
+    reg           less_than_ref;
+    begin
+      plus_dead     = {1'b0, plus} + {1'b0, VOTE_DEAD};
+      minus_dead    = {1'b0, minus} + {1'b0, VOTE_DEAD};
+      both_dead     = {1'b0, both} + {1'b0, VOTE_DEAD, 1'b0};
+      ref_dead      = {1'b0, ref_sum} + {1'b0, VOTE_DEAD, 1'b0};
+      more_than_ref = {1'b0, both} > ref_dead;
+      less_than_ref = both_dead < {1'b0, ref_sum};
+      case (mode)
+        MODE_PAIR: vote_of = {{1'b0, minus} > plus_dead, {1'b0, plus} > minus_dead};
+        // Errors at the lower side mean the eye has moved up
+        MODE_EDGE_LO:
+        vote_of = by_ref ? {more_than_ref, less_than_ref} : {fail_p && fail_m, !fail_p && !fail_m};
+        MODE_EDGE_HI:
+        vote_of = by_ref ? {less_than_ref, more_than_ref} : {!fail_p && !fail_m, fail_p && fail_m};
+        default: vote_of = 2'b00;
+      endcase
+    end
+  endfunction
 
-  always @(*) begin
-    case (v_mode)
-      MODE_PAIR: begin
-        vote_up   = {1'b0, v_minus} > plus_dead;
-        vote_down = {1'b0, v_plus} > minus_dead;
-      end
-      // Errors at the lower side mean the eye has moved up
-      MODE_EDGE_LO: begin
-        vote_up   = v_by_ref ? more_than_ref : both_fail;
-        vote_down = v_by_ref ? less_than_ref : both_pass;
-      end
-      MODE_EDGE_HI: begin
-        vote_up   = v_by_ref ? less_than_ref : both_pass;
-        vote_down = v_by_ref ? more_than_ref : both_fail;
-      end
-      default: begin
-        vote_up   = 1'b0;
-        vote_down = 1'b0;
-      end
-    endcase
-  end
+  wire [1:0] vote = vote_of(
+      mode_q, by_ref_q, sum_plus_q, sum_minus_q, both_sum, ref_sel, fail_plus, fail_minus
+  );
+  wire [1:0] lo_vote = vote_of(
+      lo_mode_q,
+      lo_by_ref_q,
+      lo_sum_plus_q,
+      lo_sum_minus_q,
+      lo_both_sum,
+      ref_lo,
+      lo_fail_plus,
+      lo_fail_minus
+  );
+
+  reg vote_up_q;
+  reg vote_down_q;
+  reg lo_vote_up_q;
+  reg lo_vote_down_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vote_up_q   <= 1'b0;
-      vote_down_q <= 1'b0;
+      vote_up_q      <= 1'b0;
+      vote_down_q    <= 1'b0;
+      lo_vote_up_q   <= 1'b0;
+      lo_vote_down_q <= 1'b0;
     end else begin
-      vote_up_q   <= vote_up;
-      vote_down_q <= vote_down;
+      vote_up_q      <= vote[1];
+      vote_down_q    <= vote[0];
+      lo_vote_up_q   <= lo_vote[1];
+      lo_vote_down_q <= lo_vote[0];
     end
   end
 
   // Decision of the parameter in hand
-  wire decision = decide || (decide_lo_q && !drop);
-  wire [1:0] d_par = decide_lo_q ? PAR_THL : par_q;
-  wire [2:0] d_mode = decide_lo_q ? lo_mode_q : mode_q;
-  wire d_part = decide_lo_q ? lo_part_q : part_q;
-  wire d_up_ok = decide_lo_q ? lo_up_ok_q : up_ok_q;
-  wire d_down_ok = decide_lo_q ? lo_down_ok_q : down_ok_q;
-  wire [VW-1:0] d_up = decide_lo_q ? lo_up_q : up_q;
-  wire [VW-1:0] d_down = decide_lo_q ? lo_down_q : down_q;
-  wire [SUM_W-1:0] d_plus = decide_lo_q ? lo_sum_plus_q : sum_plus_q;
-  wire [SUM_W-1:0] d_minus = decide_lo_q ? lo_sum_minus_q : sum_minus_q;
+  wire             decision = decide || (decide_lo_q && !drop);
+  wire [      1:0] d_par = decide_lo_q ? PAR_THL : par_q;
+  wire [      2:0] d_mode = decide_lo_q ? lo_mode_q : mode_q;
+  wire             d_part = decide_lo_q ? lo_part_q : part_q;
+  wire             d_up_ok = decide_lo_q ? lo_up_ok_q : up_ok_q;
+  wire             d_down_ok = decide_lo_q ? lo_down_ok_q : down_ok_q;
+  wire [   VW-1:0] d_up = decide_lo_q ? {{(VW - PK_DAC_W) {1'b0}}, lo_up_q} : up_q;
+  wire [   VW-1:0] d_down = decide_lo_q ? {{(VW - PK_DAC_W) {1'b0}}, lo_down_q} : down_q;
   wire [REF_W-1:0] d_ref = ref_q[REF_W*d_par+:REF_W];
-  wire [REF_W-1:0] d_both = {1'b0, d_plus} + {1'b0, d_minus};
+  wire [REF_W-1:0] d_both = decide_lo_q ? lo_both_sum : both_sum;
 
-  wire [ACC_W-1:0] acc_cur = acc_q[ACC_W*d_par+:ACC_W];
   wire [ACC_W-1:0] hyst = (cfg_trk_hyst == 3'd0) ? 4'd1 : {1'b0, cfg_trk_hyst};
-  wire [ACC_W-1:0] acc_next = vote_up_q ? acc_cur + 4'd1 : vote_down_q ? acc_cur - 4'd1 : acc_cur;
-  wire acc_neg = acc_next[ACC_W-1];
-  wire step_up = !acc_neg && (acc_next >= hyst);
-  wire step_down = acc_neg && ((ACC_ZERO - acc_next) >= hyst);
+
+  // Both accumulators step in parallel from registers, and decide_lo_q
+  // picks the result, because it loads every lane's decision muxes
+  function automatic [ACC_W+1:0] acc_step;
+    input [ACC_W-1:0] acc;
+    input up;
+    input down;
+    input [ACC_W-1:0] needed;
+    reg [ACC_W-1:0] next;
+    begin
+      next = up ? acc + 4'd1 : down ? acc - 4'd1 : acc;
+      acc_step = {
+        !next[ACC_W-1] && (next >= needed), next[ACC_W-1] && ((ACC_ZERO - next) >= needed), next
+      };
+    end
+  endfunction
+
+  wire [ACC_W+1:0] hi_step = acc_step(acc_q[ACC_W*par_q+:ACC_W], vote_up_q, vote_down_q, hyst);
+  wire [ACC_W+1:0] lo_step = acc_step(
+      acc_q[ACC_W*PAR_THL+:ACC_W], lo_vote_up_q, lo_vote_down_q, hyst
+  );
+  wire [ACC_W+1:0] d_step = decide_lo_q ? lo_step : hi_step;
+  wire [ACC_W-1:0] acc_next = d_step[ACC_W-1:0];
+  wire step_up = d_step[ACC_W+1];
+  wire step_down = d_step[ACC_W];
   wire active = d_part && ((d_mode == MODE_PAIR) || (d_mode == MODE_EDGE_LO) ||
       (d_mode == MODE_EDGE_HI));
   wire take = decision && active;

@@ -2,7 +2,12 @@
 // pk_dft_point.v : drift tracker probe points of one parameter
 // ============================================================================
 
-module pk_dft_point (
+module pk_dft_point #(
+    parameter integer VW        = 13,
+    // Zero lets the parameter select pick the range end. Any other value is
+    // the range end itself, and the select is left unread.
+    parameter integer FIXED_MAX = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -12,27 +17,29 @@ module pk_dft_point (
     input wire [7:0] cfg_trk_range,
 
     // Parameter
-    input wire [12:0] value_sel,
-    input wire [12:0] low_sel,
-    input wire [12:0] high_sel,
-    input wire [12:0] max_sel,
-    input wire        has_sel,
-    input wire        ref_ok,
+    input wire [   1:0] sel,
+    input wire [VW-1:0] value_sel,
+    input wire [VW-1:0] low_sel,
+    input wire [VW-1:0] high_sel,
+    input wire          has_sel,
+    input wire          ref_ok,
 
     // Probe points and step targets
-    output reg [ 2:0] mode_s4,
-    output reg [12:0] plus_s4,
-    output reg [12:0] minus_s4,
-    output reg        up_ok_s5,
-    output reg        down_ok_s5,
-    output reg [12:0] up_s5,
-    output reg [12:0] down_s5
+    output reg [   2:0] mode_s4,
+    output reg [VW-1:0] plus_s4,
+    output reg [VW-1:0] minus_s4,
+    output reg          up_ok_s5,
+    output reg          down_ok_s5,
+    output reg [VW-1:0] up_s5,
+    output reg [VW-1:0] down_s5
 );
 
   `include "pk_defs.vh"
 
-  localparam integer VW = PK_RXPH_W;
   localparam integer SW = VW + 1;
+  // Distances and clamp bounds reach past the range by up to the 8-bit
+  // TRK_MARGIN and TRK_RANGE
+  localparam integer DW = (VW > 8 ? VW : 8) + 1;
 
   localparam [2:0] MODE_NONE = PK_DFT_MODE_NONE;
   localparam [2:0] MODE_LIMIT = PK_DFT_MODE_LIMIT;
@@ -40,7 +47,62 @@ module pk_dft_point (
   localparam [2:0] MODE_EDGE_LO = PK_DFT_MODE_EDGE_LO;
   localparam [2:0] MODE_EDGE_HI = PK_DFT_MODE_EDGE_HI;
 
+  // Parameter codes of the select
+  localparam [1:0] PAR_THU = 2'd1;
+  localparam [1:0] PAR_THL = 2'd2;
+  localparam [1:0] PAR_TXPH = 2'd3;
+
   localparam [VW-1:0] V_ONE = {{(VW - 1) {1'b0}}, 1'b1};
+
+  // ==========================================================================
+  // Range end
+  // ==========================================================================
+  // The range end is decoded from a staged select and never registered,
+  // because registered constants leave the equivalence check with merged
+  // copies that have no partner in the netlist.
+  wire [VW-1:0] max_s1;
+  wire [VW-1:0] max_s3;
+
+  generate
+    if (FIXED_MAX != 0) begin : g_fixed
+      localparam [VW-1:0] MAX_V = FIXED_MAX[VW-1:0];
+
+      assign max_s1 = MAX_V;
+      assign max_s3 = MAX_V;
+
+      wire unused_sel = ^sel;
+    end else begin : g_picked
+      reg [1:0] sel_s1;
+      reg [1:0] sel_s2;
+      reg [1:0] sel_s3;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sel_s1 <= 2'd0;
+          sel_s2 <= 2'd0;
+          sel_s3 <= 2'd0;
+        end else begin
+          sel_s1 <= sel;
+          sel_s2 <= sel_s1;
+          sel_s3 <= sel_s2;
+        end
+      end
+
+      assign max_s1 = max_of(sel_s1);
+      assign max_s3 = max_of(sel_s3);
+    end
+  endgenerate
+
+  function automatic [VW-1:0] max_of;
+    input [1:0] code;
+    begin
+      case (code)
+        PAR_THU, PAR_THL: max_of = PK_DAC_MAX[VW-1:0];
+        PAR_TXPH:         max_of = PK_TXPH_MAX[VW-1:0];
+        default:          max_of = PK_RXPH_MAX[VW-1:0];
+      endcase
+    end
+  endfunction
 
   // ==========================================================================
   // Probe points, five stages
@@ -49,117 +111,113 @@ module pk_dft_point (
   // rollback, a swap or a training load, so the sequencer waits for the
   // stages to fill after a parameter change or a rollback.
 
-  // Stage 1: eye width and room to the upper end
+  // Stage 1: eye width
   reg [VW-1:0] value_s1;
   reg [VW-1:0] low_s1;
-  reg [VW-1:0] max_s1;
   reg          has_s1;
   reg [SW-1:0] width_s1;
-  reg [SW-1:0] room_hi_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      value_s1   <= {VW{1'b0}};
-      low_s1     <= {VW{1'b0}};
-      max_s1     <= {VW{1'b0}};
-      has_s1     <= 1'b0;
-      width_s1   <= {SW{1'b0}};
-      room_hi_s1 <= {SW{1'b0}};
+      value_s1 <= {VW{1'b0}};
+      low_s1   <= {VW{1'b0}};
+      has_s1   <= 1'b0;
+      width_s1 <= {SW{1'b0}};
     end else begin
-      value_s1   <= value_sel;
-      low_s1     <= low_sel;
-      max_s1     <= max_sel;
-      has_s1     <= has_sel;
-      width_s1   <= {1'b0, high_sel} - {1'b0, low_sel};
-      room_hi_s1 <= {1'b0, max_sel} - {1'b0, value_sel};
+      value_s1 <= value_sel;
+      low_s1   <= low_sel;
+      has_s1   <= has_sel;
+      width_s1 <= {1'b0, high_sel} - {1'b0, low_sel};
     end
   end
 
-  // Stage 2: half widths, centre and D
+  // Stage 2: room to the upper end, half widths, centre and D
   // D reaches D_MARGIN past the trained edges, where the error counts are
   // steep in the offset, so the two sums weigh the centre and not the
   // rare errors deep inside the eye
   wire [SW-1:0] half_lo_s1 = {width_s1[SW-1], width_s1[SW-1:1]};
+  wire [SW-1:0] room_hi_s1 = {1'b0, max_s1} - {1'b0, value_s1};
 
   reg           bad_s2;
   reg           has_s2;
-  reg  [VW-1:0] max_s2;
   reg  [VW-1:0] room_hi_s2;
   reg  [VW-1:0] half_lo_s2;
   reg  [VW-1:0] half_hi_s2;
-  reg  [SW-1:0] centre_s2;
-  reg  [SW-1:0] dist_s2;
+  reg  [VW-1:0] centre_s2;
+  reg  [DW-1:0] dist_s2;
   reg           narrow_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_s2     <= 1'b1;
       has_s2     <= 1'b0;
-      max_s2     <= {VW{1'b0}};
       room_hi_s2 <= {VW{1'b0}};
       half_lo_s2 <= {VW{1'b0}};
       half_hi_s2 <= {VW{1'b0}};
-      centre_s2  <= {SW{1'b0}};
-      dist_s2    <= {SW{1'b0}};
+      centre_s2  <= {VW{1'b0}};
+      dist_s2    <= {DW{1'b0}};
       narrow_s2  <= 1'b1;
     end else begin
       bad_s2     <= width_s1[SW-1];
       has_s2     <= has_s1;
-      max_s2     <= max_s1;
       room_hi_s2 <= room_hi_s1[SW-1] ? {VW{1'b0}} : room_hi_s1[VW-1:0];
       half_lo_s2 <= half_lo_s1[VW-1:0];
       half_hi_s2 <= width_s1[VW-1:0] - half_lo_s1[VW-1:0];
-      centre_s2  <= {1'b0, low_s1} + half_lo_s1;
-      dist_s2    <= half_lo_s1 + {{(SW - 8) {1'b0}}, cfg_trk_margin};
+      centre_s2  <= low_s1 + half_lo_s1[VW-1:0];
+      dist_s2    <= {{(DW - VW) {1'b0}}, half_lo_s1[VW-1:0]} + {{(DW - 8) {1'b0}}, cfg_trk_margin};
       narrow_s2  <= half_lo_s1 == {SW{1'b0}};
     end
   end
 
   // Stage 3: clipping, probe candidates and clamp window
   // Edges of zero width, as before training or after a restore without
-  // them, leave the lane unprobed
-  wire          dist_pos = !narrow_s2 && !dist_s2[SW-1] && (dist_s2 != {SW{1'b0}});
+  // them, leave the lane unprobed. A negative width is caught by bad_s2,
+  // so D needs no sign.
+  wire          dist_pos = !narrow_s2 && (dist_s2 != {DW{1'b0}});
   wire [VW-1:0] dist_v = dist_s2[VW-1:0];
+  wire [DW-1:0] room_d = {{(DW - VW) {1'b0}}, room_hi_s2};
+  wire [DW-1:0] value_d = {{(DW - VW) {1'b0}}, value_s1};
   wire [VW-1:0] floor_v = {{(VW - 4) {1'b0}}, cfg_trk_floor};
-  wire [SW-1:0] range_s = {{(SW - 8) {1'b0}}, cfg_trk_range};
+  wire [DW-1:0] centre_d = {{(DW - VW) {1'b0}}, centre_s2};
+  wire [DW-1:0] range_d = {{(DW - 8) {1'b0}}, cfg_trk_range};
 
   reg           ok_s3;
   reg           near_s3;
   reg           clip_hi_s3;
   reg           clip_lo_s3;
-  reg  [VW-1:0] max_s3;
   reg  [VW-1:0] plus_s3;
   reg  [VW-1:0] minus_s3;
   reg  [SW-1:0] edge_lo_s3;
   reg  [SW-1:0] edge_hi_s3;
-  reg  [SW-1:0] bound_lo_s3;
-  reg  [SW-1:0] bound_hi_s3;
+  reg           bound_neg_s3;
+  reg  [VW-1:0] bound_lo_s3;
+  reg  [DW-1:0] bound_hi_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ok_s3       <= 1'b0;
-      near_s3     <= 1'b0;
-      clip_hi_s3  <= 1'b0;
-      clip_lo_s3  <= 1'b0;
-      max_s3      <= {VW{1'b0}};
-      plus_s3     <= {VW{1'b0}};
-      minus_s3    <= {VW{1'b0}};
-      edge_lo_s3  <= {SW{1'b0}};
-      edge_hi_s3  <= {SW{1'b0}};
-      bound_lo_s3 <= {SW{1'b0}};
-      bound_hi_s3 <= {SW{1'b0}};
+      ok_s3        <= 1'b0;
+      near_s3      <= 1'b0;
+      clip_hi_s3   <= 1'b0;
+      clip_lo_s3   <= 1'b0;
+      plus_s3      <= {VW{1'b0}};
+      minus_s3     <= {VW{1'b0}};
+      edge_lo_s3   <= {SW{1'b0}};
+      edge_hi_s3   <= {SW{1'b0}};
+      bound_neg_s3 <= 1'b0;
+      bound_lo_s3  <= {VW{1'b0}};
+      bound_hi_s3  <= {DW{1'b0}};
     end else begin
-      ok_s3       <= has_s2 && !bad_s2 && dist_pos;
-      near_s3     <= (room_hi_s2 < floor_v) || (value_s1 < floor_v);
-      clip_hi_s3  <= room_hi_s2 < dist_v;
-      clip_lo_s3  <= value_s1 < dist_v;
-      max_s3      <= max_s2;
-      plus_s3     <= value_s1 + dist_v;
-      minus_s3    <= value_s1 - dist_v;
-      edge_lo_s3  <= {1'b0, value_s1} - {1'b0, half_lo_s2};
-      edge_hi_s3  <= {1'b0, value_s1} + {1'b0, half_hi_s2};
-      bound_lo_s3 <= centre_s2 - range_s;
-      bound_hi_s3 <= centre_s2 + range_s;
+      ok_s3        <= has_s2 && !bad_s2 && dist_pos;
+      near_s3      <= (room_hi_s2 < floor_v) || (value_s1 < floor_v);
+      clip_hi_s3   <= room_d < dist_s2;
+      clip_lo_s3   <= value_d < dist_s2;
+      plus_s3      <= value_s1 + dist_v;
+      minus_s3     <= value_s1 - dist_v;
+      edge_lo_s3   <= {1'b0, value_s1} - {1'b0, half_lo_s2};
+      edge_hi_s3   <= {1'b0, value_s1} + {1'b0, half_hi_s2};
+      bound_neg_s3 <= range_d > centre_d;
+      bound_lo_s3  <= centre_s2 - range_d[VW-1:0];
+      bound_hi_s3  <= centre_d + range_d;
     end
   end
 
@@ -174,6 +232,7 @@ module pk_dft_point (
   wire [VW-1:0] edge_hi_v = (edge_hi_s3 > {1'b0, max_s3}) ? max_s3 : edge_hi_s3[VW-1:0];
   wire [VW-1:0] far_lo_v = ref_ok ? minus_s3 : edge_lo_v;
   wire [VW-1:0] far_hi_v = ref_ok ? plus_s3 : edge_hi_v;
+  wire [DW-1:0] max_d = {{(DW - VW) {1'b0}}, max_s3};
 
   reg  [   2:0] mode_d;
   reg  [VW-1:0] plus_d;
@@ -213,8 +272,8 @@ module pk_dft_point (
       mode_s4     <= mode_d;
       plus_s4     <= plus_d;
       minus_s4    <= minus_d;
-      bound_lo_s4 <= bound_lo_s3[SW-1] ? {VW{1'b0}} : bound_lo_s3[VW-1:0];
-      bound_hi_s4 <= (bound_hi_s3 > {1'b0, max_s3}) ? max_s3 : bound_hi_s3[VW-1:0];
+      bound_lo_s4 <= bound_neg_s3 ? {VW{1'b0}} : bound_lo_s3;
+      bound_hi_s4 <= (bound_hi_s3 > max_d) ? max_s3 : bound_hi_s3[VW-1:0];
     end
   end
 

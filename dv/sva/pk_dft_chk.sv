@@ -252,9 +252,7 @@ module pk_dft_lane_chk (
     input logic [12:0] prb_value,
     input logic        prb_en_thu,
     input logic        prb_en_thl,
-    input logic        prb_en_txph,
-    input logic        lo_on,
-    input logic [12:0] lo_value
+    input logic        prb_en_txph
 );
 
 `include "pk_defs.vh"
@@ -268,8 +266,6 @@ module pk_dft_lane_chk (
 
   a_probe_txph: assert property (prb_en_txph |-> prb_value <= PK_TXPH_MAX);
 
-  a_probe_dac_lower: assert property (lo_on |-> lo_value <= PK_DAC_MAX);
-
 endmodule
 
 bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
@@ -278,7 +274,74 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .prb_value  (prb_value),
     .prb_en_thu (prb_en_thu),
     .prb_en_thl (prb_en_thl),
-    .prb_en_txph(prb_en_txph),
-    .lo_on      (lo_on_q),
-    .lo_value   (lo_value_q)
+    .prb_en_txph(prb_en_txph)
+);
+
+// ============================================================================
+// Probe points of one parameter
+// ============================================================================
+// The lower threshold's points are formed at the DAC width, so a pair
+// that reached past either end of the range would wrap there unseen. The
+// stages are checked once their inputs have held for four clocks, because
+// the sequencer never uses them earlier.
+module pk_dft_point_chk #(
+    parameter integer VW = 13
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [   1:0] sel,
+    input logic [VW-1:0] value_sel,
+    input logic [VW-1:0] low_sel,
+    input logic [VW-1:0] high_sel,
+    input logic [   2:0] mode_d,
+    input logic [VW-1:0] value_s1,
+    input logic [VW-1:0] plus_s3,
+    input logic [VW-1:0] minus_s3
+);
+
+`include "pk_defs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Clocks since the inputs last changed
+  logic [2+3*VW-1:0] inputs_q;
+  logic [       2:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inputs_q <= '0;
+      held_q   <= '0;
+    end else begin
+      inputs_q <= {sel, value_sel, low_sel, high_sel};
+      if ({sel, value_sel, low_sel, high_sel} != inputs_q) held_q <= '0;
+      else if (held_q != 3'd7) held_q <= held_q + 3'd1;
+    end
+  end
+
+  wire settled = held_q >= 3'd4;
+
+  a_pair_plus_above: assert property (
+    settled && mode_d == PK_DFT_MODE_PAIR |-> plus_s3 > value_s1);
+
+  a_pair_minus_below: assert property (
+    settled && mode_d == PK_DFT_MODE_PAIR |-> minus_s3 < value_s1);
+
+endmodule
+
+bind pk_dft_point pk_dft_point_chk #(
+    .VW(VW)
+) u_pk_dft_point_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .sel      (sel),
+    .value_sel(value_sel),
+    .low_sel  (low_sel),
+    .high_sel (high_sel),
+    .mode_d   (mode_d),
+    .value_s1 (value_s1),
+    .plus_s3  (plus_s3),
+    .minus_s3 (minus_s3)
 );
