@@ -24,6 +24,7 @@ DV_SRCS    := $(DV_MODELS) \
               $(DV_TB)/apb.cpp $(DV_TB)/ctrl.cpp $(DV_TB)/harness.cpp \
               $(DV_TB)/tlm.cpp $(DV_TB)/tests.cpp $(DV_TB)/tests_upd.cpp \
               $(DV_TB)/tests_trk.cpp $(DV_TB)/tests_eye.cpp \
+              $(DV_TB)/tests_reg.cpp \
               $(DV_TB)/main.cpp
 DV_HDRS    := $(wildcard $(DV_TB)/*.h) sw/pk_regs.h
 # The port checker, the simulation copies of the formal properties and the
@@ -42,6 +43,7 @@ DV_ALT_VH  := $(DV_ALT_DIR)/pk_code.vh
 include dv/tb/tests_upd.mk
 include dv/tb/tests_trk.mk
 include dv/tb/tests_eye.mk
+include dv/tb/tests_reg.mk
 
 DV_TESTS ?= \
   models.1 \

@@ -1221,6 +1221,8 @@ const std::vector<TestInfo>& tests() {
     list.insert(list.end(), trk.begin(), trk.end());
     const std::vector<TestInfo>& eye = eye_tests();
     list.insert(list.end(), eye.begin(), eye.end());
+    const std::vector<TestInfo>& reg = reg_tests();
+    list.insert(list.end(), reg.begin(), reg.end());
     return list;
   }();
   return all;
