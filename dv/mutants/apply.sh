@@ -16,6 +16,10 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 id=${1:-}
 timeout_s=${MUTANT_TIMEOUT:-600}
+# The generated model takes most of a build's time at -O2 and about a sixth
+# of it at -O0, while the tests named in the table still end well inside the
+# time-out.
+cflags=${MUTANT_CFLAGS:--O0 -std=c++17}
 
 if [ -z "$id" ]; then
   echo "usage: dv/mutants/apply.sh ID" >&2
@@ -99,7 +103,7 @@ esac
 # Build and run
 # ----------------------------------------------------------------------------
 dv_args=(DV_FILELIST="$work/rtl/pk_slice.f" DV_BUILD="$work/dv" DV_TESTS="$test"
-         DV_TIMEOUT="$timeout_s")
+         DV_TIMEOUT="$timeout_s" DV_JOBS="${MUTANT_BUILD_JOBS:-2}" DV_CFLAGS="$cflags")
 
 if ! make -f dv/dv.mk --no-print-directory build-listed "${dv_args[@]}" > "$work/build.log" 2>&1; then
   no_verdict "build failed, see $work/build.log"

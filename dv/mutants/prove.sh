@@ -55,7 +55,10 @@ top=${top%%#*}
 # Proof
 # ----------------------------------------------------------------------------
 # Registers are matched by name, so a fault that is unobservable only through
-# the sequence of states is not proved here and needs a test.
+# the sequence of states is not proved here and needs a test. Note that the
+# check has also reported sequencer faults equivalent that reg_reset catches
+# (a default and a reset value set to 1), so an "equivalent" here is not yet
+# taken as a verdict for any row.
 # Both sides read every source of the file list, so that the module's own
 # submodules are found, and the gate side reads the mutated copy in place of
 # its file.
