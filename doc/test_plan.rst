@@ -137,6 +137,35 @@ write_wrap                 1          Training with write eyes centred within 5 
                                       Write and read phases within 2 steps of the
                                       centre, thresholds within 4 codes, traffic
                                       correct.
+reg_reset                  1 to 6     Every global register at its reset value from   Reset,
+                                      the first access after reset, the               registers
+                                      slice-set registers zero through 3,000 idle
+                                      clocks, AFE ports at the reset settings, no
+                                      DFI output or ``irq`` raised and no DRAM
+                                      command but REF. Repeated after every RW
+                                      register was written away from its reset
+                                      value.
+latency_reset              1          LATENCY zero until ``dfi_init_complete``,       Reset,
+                                      then GATE as restored                           registers
+reg_access                 1          Every RW field at all ones, zero and random     Registers
+                                      values reads back as written and unused bits
+                                      read zero, TIMING and REFRESH writes outside
+                                      the field ranges refused, RO registers keep
+                                      their value, W1C and W1S read zero, lane
+                                      registers (write phase zero on EDC lanes),
+                                      ``pslverr`` and zero data outside the map
+reg_term                   1          ``afe_term_en`` equal to TERM in every clock    Termination
+                                      before training, at every STATUS poll outside
+                                      the offset step during training with lanes
+                                      unterminated, and after training. Lanes that
+                                      pass are within 2 steps and 2 codes, the
+                                      others are dead.
+cmd_in_training            1          A controller RD in each of 16 clocks during     Bus rules,
+                                      the offset step and the threshold step.         restart
+                                      PROTO bit 0 and its interrupt, training
+                                      completes within 400,000 clocks, every lane
+                                      passed or dead, passing lanes within 2 steps
+                                      and 2 codes.
 =========================  =========  ==============================================  =============
 
 The model self-test ``models`` runs in the same list. It checks the code,
