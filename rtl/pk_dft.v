@@ -134,6 +134,30 @@ module pk_dft (
   end
 
   // ==========================================================================
+  // Burst results
+  // ==========================================================================
+  // The results are registered on entry, because their valid strobe reaches
+  // the sums of every lane and would otherwise start at the input port
+  reg              res_valid_q;
+  reg [RXL*EW-1:0] res_sym_err_q;
+  reg [RXL*EW-1:0] res_up_err_q;
+  reg [RXL*EW-1:0] res_lo_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_q   <= 1'b0;
+      res_sym_err_q <= {(RXL * EW) {1'b0}};
+      res_up_err_q  <= {(RXL * EW) {1'b0}};
+      res_lo_err_q  <= {(RXL * EW) {1'b0}};
+    end else begin
+      res_valid_q   <= pat_res_valid;
+      res_sym_err_q <= pat_res_sym_err;
+      res_up_err_q  <= pat_res_up_err;
+      res_lo_err_q  <= pat_res_lo_err;
+    end
+  end
+
+  // ==========================================================================
   // Gap sequencer
   // ==========================================================================
   wire [    1:0] sel;
@@ -172,7 +196,7 @@ module pk_dft (
       .cfg_wcrcl     (cfg_wcrcl),
       .aln_busy      (aln_busy),
       .pat_mode_done (pat_mode_done),
-      .pat_res_valid (pat_res_valid),
+      .pat_res_valid (res_valid_q),
       .upd_trk_hold  (upd_trk_hold),
       .upd_swap_evt  (upd_swap_evt),
       .tx_changed    (lane_tx_changed != {RXL{1'b0}}),
@@ -287,9 +311,9 @@ module pk_dft (
           .edge_lo_hi    (thr_edge_lo_hi[DW*l+:DW]),
           .edge_tx_lo    (edge_tx_lo),
           .edge_tx_hi    (edge_tx_hi),
-          .sym_err       (pat_res_sym_err[EW*l+:EW]),
-          .up_err        (pat_res_up_err[EW*l+:EW]),
-          .lo_err        (pat_res_lo_err[EW*l+:EW]),
+          .sym_err       (res_sym_err_q[EW*l+:EW]),
+          .up_err        (res_up_err_q[EW*l+:EW]),
+          .lo_err        (res_lo_err_q[EW*l+:EW]),
           .prb_value     (prb_value),
           .prb_value_thl (prb_value_thl),
           .prb_en_rxph   (dft_prb_rxph_en[l]),

@@ -91,6 +91,10 @@ module pk_dft_ctl (
   localparam integer FIT_LAG = 2;
   localparam integer MODE_SWITCH = 8;
   localparam [15:0] SHORT_GAP = 16'd8;
+  // Gaps after a verify-only gap that keep their steps for the next post.
+  // With one pair to a gap the read phase, the thresholds and the write
+  // phase are then each probed once per swap.
+  localparam [1:0] HOLD_GAPS = 2'd2;
 
   localparam integer IDLE_W = 7;
   localparam integer COST_W = 11;
@@ -159,6 +163,12 @@ module pk_dft_ctl (
   reg               pair_q;
   reg               decided_q;
   reg               one_pair_q;
+  reg               probed_q;
+  reg               both_q;
+  reg               verified_q;
+  reg               split_q;
+  reg               held_q;
+  reg  [       1:0] keep_q;
   reg  [       1:0] sel_q;
   reg  [       1:0] second_q;
   reg               slot_q;
@@ -419,8 +429,8 @@ module pk_dft_ctl (
   wire emergency = run && over_q && (state_q != ST_END);
   wire step = run && !emergency;
 
-  // Probe writes and decisions leave the abort out of their strobes. The
-  // lanes' drop wins over both in the clock of an abort.
+  // Probe writes, restores and decisions leave the abort out of their
+  // strobes. The lanes' drop wins over all of them in the clock of an abort.
   wire planned = active && !over_q;
 
   assign gap_clear = start && cfg_trk_en;
@@ -428,12 +438,21 @@ module pk_dft_ctl (
   // earlier means idle now, and the busy bits stay off the strobe paths.
   assign set_plus  = planned && (state_q == ST_SET) && idle_q && !slot_q;
   assign set_minus = planned && (state_q == ST_SET) && idle_q && slot_q;
-  assign restore   = emergency || (step && (state_q == ST_POINT) && slot_q);
+  assign restore   = active && (over_q ? (state_q != ST_END) : (state_q == ST_POINT) && slot_q);
   assign verify_go = step && (state_q == ST_VERIFY) && room_q;
   assign decide    = planned && (state_q == ST_DECIDE) && !decided_q;
-  wire end_now = run && (state_q == ST_END) && ((q_empty && all_idle) || near_end_q);
-  assign post        = end_now && !abandon_q && !swap_seen_q;
-  assign drop        = abort_now || (end_now && !post);
+  // The end takes the idle flag of the clock before, because the busy
+  // inputs would otherwise reach every lane's probe registers through drop.
+  // Nothing is issued in ST_END, so the lanes are still idle.
+  wire end_ready = (state_q == ST_END) && ((q_empty && idle_q) || near_end_q);
+  wire end_now = run && end_ready;
+  wire post_ok = end_now && !abandon_q && !swap_seen_q;
+  wire keep = keep_q != 2'd0;
+  // Held steps belong to the live values before a swap, so any swap or a
+  // disable between gaps drops them
+  wire discard = !active && held_q && (upd_swap_evt || !cfg_trk_en);
+  assign post        = post_ok && !keep;
+  assign drop        = abort_now || (end_ready && (abandon_q || swap_seen_q)) || discard;
 
   assign verify_on   = verify_q && !swap_seen_q;
   assign centre_meas = do_centre_q && centre_rd_q;
@@ -454,6 +473,8 @@ module pk_dft_ctl (
   wire flush_due = do_loop_q && !loop_wr_q && (mode_cur_q == PK_PM_LOOP) && (loop_pend_q != 4'd0);
 
   wire [1:0] kind_next = kind_q + 2'd1;
+  wire verify_only = verified_q && !probed_q;
+  wire half_rx = !write_gap_q && probed_q && !both_q && !split_q;
   wire short_gap = seq_gap_left <= SHORT_GAP;
 
   always @(posedge clk or negedge rst_n) begin
@@ -475,6 +496,12 @@ module pk_dft_ctl (
       pair_q       <= 1'b0;
       decided_q    <= 1'b0;
       one_pair_q   <= 1'b0;
+      probed_q     <= 1'b0;
+      both_q       <= 1'b0;
+      verified_q   <= 1'b0;
+      split_q      <= 1'b0;
+      held_q       <= 1'b0;
+      keep_q       <= 2'd0;
       sel_q        <= PAR_RXPH;
       second_q     <= PAR_RXPH;
       slot_q       <= 1'b0;
@@ -519,6 +546,33 @@ module pk_dft_ctl (
         swap_seen_q <= swap_seen_q || upd_swap_evt;
       end
 
+      // Kind of the next gap. A gap that only verified its swap leaves the
+      // kind as it was. A receive gap with room for one pair leaves the
+      // other pair to the next gap, which is a receive gap too.
+      if (abort_now || (end_now && !verify_only && !half_rx)) begin
+        kind_q  <= kind_next;
+        order_q <= order_q ^ (kind_q == KIND_WR_LAST);
+        split_q <= 1'b0;
+      end else if (end_now && half_rx) begin
+        order_q <= !order_q;
+        split_q <= 1'b1;
+      end
+
+      // Steps held in the lanes
+      if (post || drop) begin
+        held_q <= 1'b0;
+      end else if (post_ok) begin
+        held_q <= 1'b1;
+      end
+
+      if (end_now && verify_only && !swap_seen_q) begin
+        keep_q <= HOLD_GAPS;
+      end else if (drop) begin
+        keep_q <= 2'd0;
+      end else if (post_ok && keep) begin
+        keep_q <= keep_q - 2'd1;
+      end
+
       if (abort_now) begin
         state_q     <= ST_IDLE;
         pat_valid_q <= 1'b0;
@@ -538,8 +592,6 @@ module pk_dft_ctl (
               dft_gap_done <= 1'b1;
             end else if (start) begin
               state_q     <= ST_DRAIN;
-              kind_q      <= kind_next;
-              order_q     <= order_q ^ (kind_q == KIND_WR_LAST);
               // The live centre is measured only to verify a swap, and that
               // measurement is the baseline of the next verify. After a swap
               // that moved a write phase, a receive gap measures it with
@@ -560,6 +612,9 @@ module pk_dft_ctl (
               pair_q      <= 1'b0;
               decided_q   <= 1'b0;
               one_pair_q  <= kind_write;
+              probed_q    <= 1'b0;
+              both_q      <= 1'b0;
+              verified_q  <= 1'b0;
               sel_q       <= first_par;
               second_q    <= second_par;
               age_q       <= 4'd0;
@@ -646,6 +701,7 @@ module pk_dft_ctl (
 
           // Rollback pulses in the next clock, with every lane still idle
           ST_VERIFY: begin
+            verified_q <= room_q && verify_on;
             if (!room_q || hold_q || swap_seen_q) begin
               state_q <= ST_END;
             end else begin
@@ -717,6 +773,8 @@ module pk_dft_ctl (
           // second clock
           ST_DECIDE: begin
             decided_q <= !decided_q;
+            probed_q  <= 1'b1;
+            both_q    <= pair_q;
             if (!decided_q) begin
               state_q <= ST_DECIDE;
             end else if (!one_pair_q && !pair_q && !hold_q && !swap_seen_q) begin

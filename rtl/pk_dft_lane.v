@@ -131,37 +131,66 @@ module pk_dft_lane #(
   end
 
   reg [VW-1:0] value_sel;
-  reg [VW-1:0] low_sel;
-  reg [VW-1:0] high_sel;
   reg          has_sel;
 
   always @(*) begin
     case (sel_q)
       PAR_THU: begin
         value_sel = {{(VW - PK_DAC_W) {1'b0}}, live_thu};
-        low_sel   = {{(VW - PK_DAC_W) {1'b0}}, edge_up_lo};
-        high_sel  = {{(VW - PK_DAC_W) {1'b0}}, edge_up_hi};
         has_sel   = 1'b1;
       end
       PAR_THL: begin
         value_sel = {{(VW - PK_DAC_W) {1'b0}}, live_thl};
-        low_sel   = {{(VW - PK_DAC_W) {1'b0}}, edge_lo_lo};
-        high_sel  = {{(VW - PK_DAC_W) {1'b0}}, edge_lo_hi};
         has_sel   = 1'b1;
       end
       PAR_TXPH: begin
         value_sel = {{(VW - PK_TXPH_W) {1'b0}}, live_txph};
-        low_sel   = {{(VW - PK_TXPH_W) {1'b0}}, edge_tx_lo};
-        high_sel  = {{(VW - PK_TXPH_W) {1'b0}}, edge_tx_hi};
         has_sel   = (HAS_TX != 0);
       end
       default: begin
         value_sel = live_rxph;
-        low_sel   = edge_rx_lo;
-        high_sel  = edge_rx_hi;
         has_sel   = 1'b1;
       end
     endcase
+  end
+
+  // The edges are selected with the sequencer's select into registers that
+  // stand beside sel_q, so the point unit's width subtracter starts at flops
+  // and not at the edge inputs
+  reg [VW-1:0] low_next;
+  reg [VW-1:0] high_next;
+  reg [VW-1:0] low_sel;
+  reg [VW-1:0] high_sel;
+
+  always @(*) begin
+    case (sel)
+      PAR_THU: begin
+        low_next  = {{(VW - PK_DAC_W) {1'b0}}, edge_up_lo};
+        high_next = {{(VW - PK_DAC_W) {1'b0}}, edge_up_hi};
+      end
+      PAR_THL: begin
+        low_next  = {{(VW - PK_DAC_W) {1'b0}}, edge_lo_lo};
+        high_next = {{(VW - PK_DAC_W) {1'b0}}, edge_lo_hi};
+      end
+      PAR_TXPH: begin
+        low_next  = {{(VW - PK_TXPH_W) {1'b0}}, edge_tx_lo};
+        high_next = {{(VW - PK_TXPH_W) {1'b0}}, edge_tx_hi};
+      end
+      default: begin
+        low_next  = edge_rx_lo;
+        high_next = edge_rx_hi;
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_sel  <= {VW{1'b0}};
+      high_sel <= {VW{1'b0}};
+    end else begin
+      low_sel  <= low_next;
+      high_sel <= high_next;
+    end
   end
 
   // ==========================================================================
@@ -263,47 +292,47 @@ module pk_dft_lane #(
   reg lo_part_q;
   reg [2:0] lo_mode_q;
 
+  // Only the enables see drop and restore. The values load on the set
+  // strobes alone, which keeps the abort off their many enables.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      joint_q     <= 1'b0;
-      lo_on_q     <= 1'b0;
-      lo_value_q  <= {PK_DAC_W{1'b0}};
-      lo_by_ref_q <= 1'b0;
-      lo_part_q   <= 1'b0;
-      lo_mode_q   <= MODE_NONE;
+      prb_on_q <= 1'b0;
+      lo_on_q  <= 1'b0;
     end else if (drop || restore) begin
-      lo_on_q <= 1'b0;
+      prb_on_q <= 1'b0;
+      lo_on_q  <= 1'b0;
     end else if (set_plus) begin
-      joint_q     <= joint_d;
-      lo_on_q     <= joint_d && lo_probe_d;
-      lo_value_q  <= lo_plus_s4;
-      lo_by_ref_q <= ref_ok_q[PAR_THL];
-      lo_part_q   <= joint_d && lo_part_d;
-      lo_mode_q   <= lo_mode_s4;
-    end else if (set_minus) begin
-      lo_value_q <= lo_minus_s4;
+      prb_on_q <= probe_d;
+      lo_on_q  <= joint_d && lo_probe_d;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prb_on_q  <= 1'b0;
-      prb_value <= {VW{1'b0}};
-      by_ref_q  <= 1'b0;
-      part_q    <= 1'b0;
-      mode_q    <= MODE_NONE;
-      par_q     <= PAR_RXPH;
-    end else if (drop || restore) begin
-      prb_on_q <= 1'b0;
+      joint_q     <= 1'b0;
+      lo_value_q  <= {PK_DAC_W{1'b0}};
+      lo_by_ref_q <= 1'b0;
+      lo_part_q   <= 1'b0;
+      lo_mode_q   <= MODE_NONE;
+      prb_value   <= {VW{1'b0}};
+      by_ref_q    <= 1'b0;
+      part_q      <= 1'b0;
+      mode_q      <= MODE_NONE;
+      par_q       <= PAR_RXPH;
     end else if (set_plus) begin
-      prb_on_q  <= probe_d;
-      prb_value <= plus_s4;
-      by_ref_q  <= ref_ok_q[sel_q];
-      part_q    <= part_d;
-      mode_q    <= mode_s4;
-      par_q     <= sel_q;
+      joint_q     <= joint_d;
+      lo_value_q  <= lo_plus_s4;
+      lo_by_ref_q <= ref_ok_q[PAR_THL];
+      lo_part_q   <= joint_d && lo_part_d;
+      lo_mode_q   <= lo_mode_s4;
+      prb_value   <= plus_s4;
+      by_ref_q    <= ref_ok_q[sel_q];
+      part_q      <= part_d;
+      mode_q      <= mode_s4;
+      par_q       <= sel_q;
     end else if (set_minus) begin
-      prb_value <= minus_s4;
+      lo_value_q <= lo_minus_s4;
+      prb_value  <= minus_s4;
     end
   end
 
@@ -379,6 +408,8 @@ module pk_dft_lane #(
   // ==========================================================================
   reg  [SUM_W-1:0] base_rx_q;
   reg  [SUM_W-1:0] base_tx_q;
+  reg              base_rx_load_q;
+  reg              base_tx_load_q;
   reg              changed_q;
 
   wire [  SUM_W:0] limit_rx = {1'b0, base_rx_q} + {1'b0, cfg_rb_margin};
@@ -405,12 +436,16 @@ module pk_dft_lane #(
   // restored value, and sits out the dither of this gap. Until a gap has
   // measured it, a baseline is that of the trained centre, taken as no
   // errors, so a bad swap straight after training is still rolled back.
+  // The baselines load one clock after the verify, from sums that no longer
+  // change, so the verify strobe reaches single flops only.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_rx_q <= {SUM_W{1'b0}};
-      base_tx_q <= {SUM_W{1'b0}};
-      rollback  <= 1'b0;
-      rolled_q  <= 1'b0;
+      base_rx_q      <= {SUM_W{1'b0}};
+      base_tx_q      <= {SUM_W{1'b0}};
+      base_rx_load_q <= 1'b0;
+      base_tx_load_q <= 1'b0;
+      rollback       <= 1'b0;
+      rolled_q       <= 1'b0;
     end else begin
       rollback <= roll_d;
       if (gap_clear) begin
@@ -419,14 +454,10 @@ module pk_dft_lane #(
         rolled_q <= 1'b1;
       end
 
-      if (verify_go && base_update && !roll_d) begin
-        if (centre_meas) begin
-          base_rx_q <= sum_centre_q;
-        end
-        if (loop_meas) begin
-          base_tx_q <= sum_loop_q;
-        end
-      end
+      base_rx_load_q <= verify_go && base_update && !roll_d && centre_meas;
+      base_tx_load_q <= verify_go && base_update && !roll_d && loop_meas;
+      if (base_rx_load_q) base_rx_q <= sum_centre_q;
+      if (base_tx_load_q) base_tx_q <= sum_loop_q;
     end
   end
 
@@ -447,6 +478,7 @@ module pk_dft_lane #(
   reg                   lo_down_ok_q;
   reg [   PK_DAC_W-1:0] lo_up_q;
   reg [   PK_DAC_W-1:0] lo_down_q;
+  reg                   decide_hi_q;
   reg                   decide_lo_q;
 
   // The step targets of the probed parameters are kept from the first
@@ -473,11 +505,15 @@ module pk_dft_lane #(
     end
   end
 
+  // The decide strobe is registered, so the probed parameter is decided
+  // one clock after it and the lower threshold one clock after that
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      decide_hi_q <= 1'b0;
       decide_lo_q <= 1'b0;
     end else begin
-      decide_lo_q <= decide && joint_q && !drop;
+      decide_hi_q <= decide && !drop;
+      decide_lo_q <= decide_hi_q && joint_q && !drop;
     end
   end
 
@@ -565,7 +601,7 @@ module pk_dft_lane #(
   end
 
   // Decision of the parameter in hand
-  wire             decision = decide || (decide_lo_q && !drop);
+  wire             decision = decide_hi_q || decide_lo_q;
   wire [      1:0] d_par = decide_lo_q ? PAR_THL : par_q;
   wire [      2:0] d_mode = decide_lo_q ? lo_mode_q : mode_q;
   wire             d_part = decide_lo_q ? lo_part_q : part_q;
@@ -578,8 +614,9 @@ module pk_dft_lane #(
 
   wire [ACC_W-1:0] hyst = (cfg_trk_hyst == 3'd0) ? 4'd1 : {1'b0, cfg_trk_hyst};
 
-  // Both accumulators step in parallel from registers, and decide_lo_q
-  // picks the result, because it loads every lane's decision muxes
+  // Both accumulators step every clock into registers, and decide_lo_q
+  // picks the result. The accumulator select and its adder so stay off the
+  // step targets and the shadow values.
   function automatic [ACC_W+1:0] acc_step;
     input [ACC_W-1:0] acc;
     input up;
@@ -594,11 +631,20 @@ module pk_dft_lane #(
     end
   endfunction
 
-  wire [ACC_W+1:0] hi_step = acc_step(acc_q[ACC_W*par_q+:ACC_W], vote_up_q, vote_down_q, hyst);
-  wire [ACC_W+1:0] lo_step = acc_step(
-      acc_q[ACC_W*PAR_THL+:ACC_W], lo_vote_up_q, lo_vote_down_q, hyst
-  );
-  wire [ACC_W+1:0] d_step = decide_lo_q ? lo_step : hi_step;
+  reg [ACC_W+1:0] hi_step_q;
+  reg [ACC_W+1:0] lo_step_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hi_step_q <= {(ACC_W + 2) {1'b0}};
+      lo_step_q <= {(ACC_W + 2) {1'b0}};
+    end else begin
+      hi_step_q <= acc_step(acc_q[ACC_W*par_q+:ACC_W], vote_up_q, vote_down_q, hyst);
+      lo_step_q <= acc_step(acc_q[ACC_W*PAR_THL+:ACC_W], lo_vote_up_q, lo_vote_down_q, hyst);
+    end
+  end
+
+  wire [ACC_W+1:0] d_step = decide_lo_q ? lo_step_q : hi_step_q;
   wire [ACC_W-1:0] acc_next = d_step[ACC_W-1:0];
   wire step_up = d_step[ACC_W+1];
   wire step_down = d_step[ACC_W];
@@ -631,7 +677,7 @@ module pk_dft_lane #(
       clamp_evt <= take && clamped && !clamp_q[d_par];
       limit_evt <= at_limit && !limit_q[d_par];
 
-      if (roll_d) begin
+      if (rollback) begin
         acc_q <= {ACC_W * PAR_N{1'b0}};
       end else if (take) begin
         acc_q[ACC_W*d_par+:ACC_W] <= (step_up || step_down) ? ACC_ZERO : acc_next;
@@ -672,6 +718,10 @@ module pk_dft_lane #(
     end
   end
 
+  // The lower threshold is decided in the clock that may end the gap, so
+  // its step joins the pending ones there
+  wire [PAR_N-1:0] post_par = pend_q | ({{(PAR_N - 1) {1'b0}}, take && moves} << d_par);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sh_we_rxph <= 1'b0;
@@ -679,10 +729,10 @@ module pk_dft_lane #(
       sh_we_thl  <= 1'b0;
       sh_we_txph <= 1'b0;
     end else begin
-      sh_we_rxph <= post && pend_q[PAR_RXPH] && !dead;
-      sh_we_thu  <= post && pend_q[PAR_THU] && !dead;
-      sh_we_thl  <= post && pend_q[PAR_THL] && !dead;
-      sh_we_txph <= post && pend_q[PAR_TXPH] && !dead;
+      sh_we_rxph <= post && post_par[PAR_RXPH] && !dead;
+      sh_we_thu  <= post && post_par[PAR_THU] && !dead;
+      sh_we_thl  <= post && post_par[PAR_THL] && !dead;
+      sh_we_txph <= post && post_par[PAR_TXPH] && !dead;
     end
   end
 

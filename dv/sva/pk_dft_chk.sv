@@ -199,8 +199,9 @@ module pk_dft_chk (
 
   a_done_own: assert property (dft_gap_done |-> own && seq_gap_active);
 
-  // The tracker hands the gap back before the sequencer takes it away
-  a_no_overrun: assert property (own |-> seq_gap_left >= 16'd2);
+  // The tracker hands the gap back by its last clock, before the sequencer
+  // takes it away
+  a_no_overrun: assert property (own |-> seq_gap_left >= 16'd2 || dft_gap_done);
 
 endmodule
 
@@ -252,7 +253,8 @@ module pk_dft_lane_chk (
     input logic [12:0] prb_value,
     input logic        prb_en_thu,
     input logic        prb_en_thl,
-    input logic        prb_en_txph
+    input logic        prb_en_txph,
+    input logic        lo_on
 );
 
 `include "pk_defs.vh"
@@ -262,7 +264,9 @@ module pk_dft_lane_chk (
 
   default disable iff (!rst_n);
 
-  a_probe_dac: assert property (prb_en_thu || prb_en_thl |-> prb_value <= PK_DAC_MAX);
+  // The lower threshold of a threshold pair takes its own value, formed at
+  // the DAC width, so prb_value counts for it only outside a pair.
+  a_probe_dac: assert property (prb_en_thu || (prb_en_thl && !lo_on) |-> prb_value <= PK_DAC_MAX);
 
   a_probe_txph: assert property (prb_en_txph |-> prb_value <= PK_TXPH_MAX);
 
@@ -274,7 +278,8 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .prb_value  (prb_value),
     .prb_en_thu (prb_en_thu),
     .prb_en_thl (prb_en_thl),
-    .prb_en_txph(prb_en_txph)
+    .prb_en_txph(prb_en_txph),
+    .lo_on      (lo_on_q)
 );
 
 // ============================================================================

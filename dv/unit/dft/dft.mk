@@ -10,7 +10,7 @@ DFT_ARGS   ?=
 
 DFT_BIN := $(DFT_BUILD)/trk_model
 
-.PHONY: dft-model
+.PHONY: dft-model dft-model-max
 
 $(DFT_BIN): dv/unit/dft/trk_model.cpp
 	@mkdir -p $(DFT_BUILD)
@@ -20,3 +20,9 @@ $(DFT_BIN): dv/unit/dft/trk_model.cpp
 # from the channel's centre
 dft-model: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) $(DFT_ARGS)
+
+# The largest latencies, where a gap holds one pair and the gap after a swap
+# only its verify, with the tracker's order of gaps there
+dft-model-max: $(DFT_BIN)
+	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=200000 pairs=1 verify=1 skip=1 split=1 hold=2 \
+	  $(DFT_ARGS)

@@ -124,6 +124,10 @@ struct Config {
   int     strong  = 0;  // a difference past this votes twice
   int     joint   = 1;  // both thresholds probed by one pair
   int     pairs   = 2;  // dither pairs per receive gap
+  int     verify  = 0;  // the gap after a swap has room for its verify only
+  int     hold    = 0;  // gaps after a verify-only gap that keep their steps
+  int     skip    = 0;  // a verify-only gap leaves the gap kind as it was
+  int     split   = 0;  // one pair a receive gap: the next gap takes the other
   int     limit   = 3;
   int64_t settle  = 0;  // clocks before the first scored sample
   int     refresh = 1024;
@@ -259,8 +263,12 @@ Stats Model::run() {
   }
 
   int64_t period[4] = {c_.timing_drift, c_.thr_drift, c_.thr_drift, c_.timing_drift};
-  int     gap       = 0;
   bool    pending   = false;
+  int     keep      = 0;
+  bool    write     = false;
+  bool    order     = false;
+  bool    second    = false;
+  int     rx_gaps   = 0;
   int64_t next_gap  = c_.refresh;
   for (int64_t t = 1; t <= c_.clocks; ++t) {
     // Drift, one code per period
@@ -274,33 +282,57 @@ Stats Model::run() {
     // Refresh gap, then the update window that swaps its steps in
     if (t == next_gap) {
       next_gap += c_.refresh;
+      bool swapped = pending;
       if (pending) {
         for (Lane& l : lanes)
           for (int p = 0; p < 4; ++p) l.live[p] = l.shadow[p];
         ++stats.updates;
         pending = false;
       }
-      int kind = gap++ % 4;
-      for (Lane& l : lanes) {
-        if (kind == 1 || kind == 3) {
-          if (l.tx) probe(l, kTx);
-        } else {
-          int thr = kind == 0 ? kUp : kLo;
-          bool both = c_.pairs == 2;
-          bool phase_first = ((gap - 1) / 4) % 2 == 0;
-          if (both || phase_first) probe(l, kRx);
-          if (both || !phase_first) {
-            // The upper and lower slicers err independently, so one pair of
-            // points can move both thresholds at once
-            if (c_.joint) {
-              probe(l, kUp);
-              probe(l, kLo);
-            } else {
-              probe(l, thr);
+      // A gap that only verifies a swap lets the next gaps keep their
+      // steps, which then go into one swap
+      bool probe_gap = !(c_.verify && swapped);
+      bool post      = keep == 0;
+      if (!probe_gap) {
+        keep = c_.hold;
+      } else if (keep > 0) {
+        --keep;
+      }
+      if (probe_gap) {
+        bool thr_first = order && c_.pairs == 1;
+        for (Lane& l : lanes) {
+          if (write) {
+            if (l.tx) probe(l, kTx);
+          } else {
+            for (int pair = 0; pair < c_.pairs; ++pair) {
+              if ((pair == 0) != thr_first) {
+                probe(l, kRx);
+              } else {
+                // The upper and lower slicers err independently, so one
+                // pair of points can move both thresholds at once
+                if (c_.joint || rx_gaps % 2 == 0) probe(l, kUp);
+                if (c_.joint || rx_gaps % 2 == 1) probe(l, kLo);
+              }
             }
           }
+          if (post)
+            for (int p = 0; p < 4; ++p) pending |= l.shadow[p] != l.live[p];
         }
-        for (int p = 0; p < 4; ++p) pending |= l.shadow[p] != l.live[p];
+      }
+
+      // Next gap kind. With one pair in a receive gap and split set, the
+      // receive kind holds for a second gap that probes the other pair.
+      if (probe_gap || !c_.skip) {
+        if (write) {
+          write = false;
+        } else if (c_.pairs == 1 && c_.split) {
+          order = !order;
+          write = second;
+          second = !second;
+        } else {
+          write = true;
+          if (rx_gaps++ % 2 == 1) order = !order;
+        }
       }
     }
 
@@ -336,6 +368,10 @@ int main(int argc, char** argv) {
     else if (key == "strong") c.strong = int(value);
     else if (key == "joint") c.joint = int(value);
     else if (key == "pairs") c.pairs = int(value);
+    else if (key == "verify") c.verify = int(value);
+    else if (key == "hold") c.hold = int(value);
+    else if (key == "skip") c.skip = int(value);
+    else if (key == "split") c.split = int(value);
     else if (key == "noise") c.pulse.noise = value;
     else if (key == "limit") c.limit = int(value);
     else if (key == "settle") c.settle = int64_t(value);
