@@ -69,10 +69,10 @@ module pk_reg #(
     output reg reg_eye_abort,
 
     // Overrides and restore values
-    output reg  [  4:0] reg_ov_lane,
-    output reg          reg_ov_we_rx,
-    output reg          reg_ov_we_tx,
-    output reg  [ 31:0] reg_ov_data,
+    output wire [  4:0] reg_ov_lane,
+    output wire         reg_ov_we_rx,
+    output wire         reg_ov_we_tx,
+    output wire [ 31:0] reg_ov_data,
     output wire [233:0] reg_rs_rxph,
     output wire [125:0] reg_rs_thu,
     output wire [125:0] reg_rs_thl,
@@ -563,21 +563,12 @@ module pk_reg #(
   // ==========================================================================
   wire ln_wr = wr_en & wr_in_lanes;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_ov_lane  <= 5'd0;
-      reg_ov_we_rx <= 1'b0;
-      reg_ov_we_tx <= 1'b0;
-      reg_ov_data  <= 32'd0;
-    end else begin
-      reg_ov_we_rx <= ln_wr & (wr_lane_off == L_SHADOW_RX);
-      reg_ov_we_tx <= ln_wr & (wr_lane_off == L_SHADOW_TX) & wr_is_tx_lane;
-      if (ln_wr) begin
-        reg_ov_lane <= wr_lane_idx;
-        reg_ov_data <= pwdata;
-      end
-    end
-  end
+  // A SHADOW write reaches the settings store in its own access phase, so
+  // the shadow holds the new value in the setup phase of the next read.
+  assign reg_ov_we_rx = ln_wr & (wr_lane_off == L_SHADOW_RX);
+  assign reg_ov_we_tx = ln_wr & (wr_lane_off == L_SHADOW_TX) & wr_is_tx_lane;
+  assign reg_ov_lane  = wr_lane_idx;
+  assign reg_ov_data  = pwdata;
 
   // Restore values keep their fields only
   reg [12:0] rs_rxph_q[0:RXL-1];
@@ -723,15 +714,15 @@ module pk_reg #(
   wire [ 3:0] wrlat = wrlat_sum - WR_PATH[3:0];
   wire [ 6:0] rdlat = {3'd0, cfg_cmd_delay} + {1'b0, upd_gate} + RDOUT_LAT[6:0];
 
+  // LATENCY keeps its reset value of zero until dfi_init_complete rises,
+  // because GATE and tRDLAT mean nothing before training or a restore.
+
   // ==========================================================================
   // Read data
   // ==========================================================================
-  // Read data is prepared in the setup phase and registered, so the large
-  // lane multiplexer never sits between paddr and prdata.
+  // The global word is selected in the setup phase and registered
   reg  [31:0] glb_rdata;
   reg         glb_hit;
-  reg  [31:0] ln_rdata;
-  reg         ln_hit;
 
   always @(*) begin
     glb_hit = 1'b1;
@@ -752,7 +743,7 @@ module pk_reg #(
       };
       A_IRQ_STATUS: glb_rdata = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
       A_IRQ_ENABLE: glb_rdata = irq_enable_q;
-      A_LATENCY: glb_rdata = {9'd0, rdlat, 2'd0, upd_gate, 4'd0, wrlat};
+      A_LATENCY: glb_rdata = seq_init_complete ? {9'd0, rdlat, 2'd0, upd_gate, 4'd0, wrlat} : 32'd0;
       A_PROTO: glb_rdata = {{(32 - PROTO_W) {1'b0}}, proto_q};
       A_TIMING: glb_rdata = timing_q;
       A_REFRESH: glb_rdata = refresh_q;
@@ -790,15 +781,56 @@ module pk_reg #(
     endcase
   end
 
-  // Lane fields, selected by lane first and offset second. The lane is
-  // matched on the address bits, with no subtract before the multiplexer.
-  localparam integer LANE_FIRST = {27'd0, LANE_BLOCK_FIRST};
+  // Lane reads take the fields of the addressed lane in the setup phase,
+  // with no offset decode on that path, and pick the field from a
+  // registered one-hot in the access phase. No lane input then reaches
+  // prdata in the same clock, and the wide lane decode of paddr meets only
+  // one AND-OR level before its flops.
+  localparam integer LANE_FIELDS = 15;
+
+  localparam [LANE_FIELDS*6-1:0] FIELD_OFFSET = {
+    L_WINDOW,
+    L_ILLEGAL,
+    L_LANE_STAT,
+    L_OFFSET,
+    L_EDGE_TX,
+    L_EDGE_THR,
+    L_EDGE_RX,
+    L_RESTORE_TX,
+    L_RESTORE_RX,
+    L_PREV_TX,
+    L_PREV_RX,
+    L_SHADOW_TX,
+    L_SHADOW_RX,
+    L_LIVE_TX,
+    L_LIVE_RX
+  };
+
+  wire [LANE_FIELDS-1:0] rd_field;
+  wire [        RXL-1:0] lane_hit;
+  reg  [LANE_FIELDS-1:0] rd_field_q;
+
+  genvar gf;
+  generate
+    for (gf = 0; gf < LANE_FIELDS; gf = gf + 1) begin : g_rd_field
+      assign rd_field[gf] = (lane_off == FIELD_OFFSET[gf*6+:6]);
+    end
+
+    for (gl = 0; gl < RXL; gl = gl + 1) begin : g_lane_hit
+      assign lane_hit[gl] = (lane_block == LANE_BLOCK_FIRST + gl);
+    end
+  endgenerate
+
+  // Fields of the addressed lane, AND-OR selected
   reg [12:0] sel_live_rxph, sel_shadow_rxph, sel_prev_rxph, sel_edge_rx_lo, sel_edge_rx_hi;
   reg [6:0] sel_live_thu, sel_shadow_thu, sel_prev_thu, sel_off_up;
   reg [6:0] sel_live_thl, sel_shadow_thl, sel_prev_thl, sel_off_lo;
   reg [6:0] sel_edge_up_lo, sel_edge_up_hi, sel_edge_lo_lo, sel_edge_lo_hi;
+  reg [6:0] sel_rs_thu, sel_rs_thl;
+  reg [12:0] sel_rs_rxph;
   reg [9:0] sel_live_txph, sel_shadow_txph, sel_prev_txph, sel_edge_tx_lo, sel_edge_tx_hi;
-  reg [31:0] sel_restore_rx, sel_restore_tx, sel_illegal;
+  reg [ 9:0] sel_rs_txph;
+  reg [31:0] sel_illegal;
   reg [15:0] sel_window;
   reg [ 3:0] sel_fail_step;
   reg sel_pass, sel_dead, sel_clamp, sel_limit, sel_alarm;
@@ -810,6 +842,7 @@ module pk_reg #(
     sel_prev_rxph   = 13'd0;
     sel_edge_rx_lo  = 13'd0;
     sel_edge_rx_hi  = 13'd0;
+    sel_rs_rxph     = 13'd0;
     sel_live_thu    = 7'd0;
     sel_shadow_thu  = 7'd0;
     sel_prev_thu    = 7'd0;
@@ -822,13 +855,14 @@ module pk_reg #(
     sel_edge_up_hi  = 7'd0;
     sel_edge_lo_lo  = 7'd0;
     sel_edge_lo_hi  = 7'd0;
+    sel_rs_thu      = 7'd0;
+    sel_rs_thl      = 7'd0;
     sel_live_txph   = 10'd0;
     sel_shadow_txph = 10'd0;
     sel_prev_txph   = 10'd0;
     sel_edge_tx_lo  = 10'd0;
     sel_edge_tx_hi  = 10'd0;
-    sel_restore_rx  = 32'd0;
-    sel_restore_tx  = 32'd0;
+    sel_rs_txph     = 10'd0;
     sel_illegal     = 32'd0;
     sel_window      = 16'd0;
     sel_fail_step   = 4'd0;
@@ -838,81 +872,176 @@ module pk_reg #(
     sel_limit       = 1'b0;
     sel_alarm       = 1'b0;
     for (li = 0; li < RXL; li = li + 1) begin
-      if ({27'd0, lane_block} == li + LANE_FIRST) begin
-        sel_live_rxph   = upd_live_rxph[li*13+:13];
-        sel_shadow_rxph = upd_shadow_rxph[li*13+:13];
-        sel_prev_rxph   = upd_prev_rxph[li*13+:13];
-        sel_edge_rx_lo  = tim_edge_rx_lo[li*13+:13];
-        sel_edge_rx_hi  = tim_edge_rx_hi[li*13+:13];
-        sel_live_thu    = upd_live_thu[li*7+:7];
-        sel_shadow_thu  = upd_shadow_thu[li*7+:7];
-        sel_prev_thu    = upd_prev_thu[li*7+:7];
-        sel_off_up      = thr_off_up[li*7+:7];
-        sel_live_thl    = upd_live_thl[li*7+:7];
-        sel_shadow_thl  = upd_shadow_thl[li*7+:7];
-        sel_prev_thl    = upd_prev_thl[li*7+:7];
-        sel_off_lo      = thr_off_lo[li*7+:7];
-        sel_edge_up_lo  = thr_edge_up_lo[li*7+:7];
-        sel_edge_up_hi  = thr_edge_up_hi[li*7+:7];
-        sel_edge_lo_lo  = thr_edge_lo_lo[li*7+:7];
-        sel_edge_lo_hi  = thr_edge_lo_hi[li*7+:7];
-        sel_restore_rx  = {1'b0, rs_thl_q[li], 1'b0, rs_thu_q[li], 3'd0, rs_rxph_q[li]};
-        sel_illegal     = mon_ill_total[li*32+:32];
-        sel_window      = mon_win_lane[li*16+:16];
-        sel_fail_step   = seq_fail_step[li*4+:4];
-        sel_pass        = seq_lane_pass[li];
-        sel_dead        = seq_lane_dead[li];
-        sel_clamp       = dft_clamp[li];
-        sel_limit       = dft_limit[li];
-        sel_alarm       = mon_alarm[li];
-      end
+      sel_live_rxph   = sel_live_rxph | ({13{lane_hit[li]}} & upd_live_rxph[li*13+:13]);
+      sel_shadow_rxph = sel_shadow_rxph | ({13{lane_hit[li]}} & upd_shadow_rxph[li*13+:13]);
+      sel_prev_rxph   = sel_prev_rxph | ({13{lane_hit[li]}} & upd_prev_rxph[li*13+:13]);
+      sel_edge_rx_lo  = sel_edge_rx_lo | ({13{lane_hit[li]}} & tim_edge_rx_lo[li*13+:13]);
+      sel_edge_rx_hi  = sel_edge_rx_hi | ({13{lane_hit[li]}} & tim_edge_rx_hi[li*13+:13]);
+      sel_rs_rxph     = sel_rs_rxph | ({13{lane_hit[li]}} & rs_rxph_q[li]);
+      sel_live_thu    = sel_live_thu | ({7{lane_hit[li]}} & upd_live_thu[li*7+:7]);
+      sel_shadow_thu  = sel_shadow_thu | ({7{lane_hit[li]}} & upd_shadow_thu[li*7+:7]);
+      sel_prev_thu    = sel_prev_thu | ({7{lane_hit[li]}} & upd_prev_thu[li*7+:7]);
+      sel_off_up      = sel_off_up | ({7{lane_hit[li]}} & thr_off_up[li*7+:7]);
+      sel_live_thl    = sel_live_thl | ({7{lane_hit[li]}} & upd_live_thl[li*7+:7]);
+      sel_shadow_thl  = sel_shadow_thl | ({7{lane_hit[li]}} & upd_shadow_thl[li*7+:7]);
+      sel_prev_thl    = sel_prev_thl | ({7{lane_hit[li]}} & upd_prev_thl[li*7+:7]);
+      sel_off_lo      = sel_off_lo | ({7{lane_hit[li]}} & thr_off_lo[li*7+:7]);
+      sel_edge_up_lo  = sel_edge_up_lo | ({7{lane_hit[li]}} & thr_edge_up_lo[li*7+:7]);
+      sel_edge_up_hi  = sel_edge_up_hi | ({7{lane_hit[li]}} & thr_edge_up_hi[li*7+:7]);
+      sel_edge_lo_lo  = sel_edge_lo_lo | ({7{lane_hit[li]}} & thr_edge_lo_lo[li*7+:7]);
+      sel_edge_lo_hi  = sel_edge_lo_hi | ({7{lane_hit[li]}} & thr_edge_lo_hi[li*7+:7]);
+      sel_rs_thu      = sel_rs_thu | ({7{lane_hit[li]}} & rs_thu_q[li]);
+      sel_rs_thl      = sel_rs_thl | ({7{lane_hit[li]}} & rs_thl_q[li]);
+      sel_illegal     = sel_illegal | ({32{lane_hit[li]}} & mon_ill_total[li*32+:32]);
+      sel_window      = sel_window | ({16{lane_hit[li]}} & mon_win_lane[li*16+:16]);
+      sel_fail_step   = sel_fail_step | ({4{lane_hit[li]}} & seq_fail_step[li*4+:4]);
+      sel_pass        = sel_pass | (lane_hit[li] & seq_lane_pass[li]);
+      sel_dead        = sel_dead | (lane_hit[li] & seq_lane_dead[li]);
+      sel_clamp       = sel_clamp | (lane_hit[li] & dft_clamp[li]);
+      sel_limit       = sel_limit | (lane_hit[li] & dft_limit[li]);
+      sel_alarm       = sel_alarm | (lane_hit[li] & mon_alarm[li]);
     end
     for (li = 0; li < DQL; li = li + 1) begin
-      if ({27'd0, lane_block} == li + LANE_FIRST) begin
-        sel_live_txph   = upd_live_txph[li*10+:10];
-        sel_shadow_txph = upd_shadow_txph[li*10+:10];
-        sel_prev_txph   = upd_prev_txph[li*10+:10];
-        sel_edge_tx_lo  = tim_edge_tx_lo[li*10+:10];
-        sel_edge_tx_hi  = tim_edge_tx_hi[li*10+:10];
-        sel_restore_tx  = {22'd0, rs_txph_q[li]};
-      end
+      sel_live_txph   = sel_live_txph | ({10{lane_hit[li]}} & upd_live_txph[li*10+:10]);
+      sel_shadow_txph = sel_shadow_txph | ({10{lane_hit[li]}} & upd_shadow_txph[li*10+:10]);
+      sel_prev_txph   = sel_prev_txph | ({10{lane_hit[li]}} & upd_prev_txph[li*10+:10]);
+      sel_edge_tx_lo  = sel_edge_tx_lo | ({10{lane_hit[li]}} & tim_edge_tx_lo[li*10+:10]);
+      sel_edge_tx_hi  = sel_edge_tx_hi | ({10{lane_hit[li]}} & tim_edge_tx_hi[li*10+:10]);
+      sel_rs_txph     = sel_rs_txph | ({10{lane_hit[li]}} & rs_txph_q[li]);
     end
   end
 
-  always @(*) begin
-    ln_hit = 1'b1;
-    case (lane_off)
-      L_LIVE_RX: ln_rdata = {1'b0, sel_live_thl, 1'b0, sel_live_thu, 3'd0, sel_live_rxph};
-      L_LIVE_TX: ln_rdata = {22'd0, sel_live_txph};
-      L_SHADOW_RX: ln_rdata = {1'b0, sel_shadow_thl, 1'b0, sel_shadow_thu, 3'd0, sel_shadow_rxph};
-      L_SHADOW_TX: ln_rdata = {22'd0, sel_shadow_txph};
-      L_PREV_RX: ln_rdata = {1'b0, sel_prev_thl, 1'b0, sel_prev_thu, 3'd0, sel_prev_rxph};
-      L_PREV_TX: ln_rdata = {22'd0, sel_prev_txph};
-      L_RESTORE_RX: ln_rdata = sel_restore_rx;
-      L_RESTORE_TX: ln_rdata = sel_restore_tx;
-      L_EDGE_RX: ln_rdata = {3'd0, sel_edge_rx_hi, 3'd0, sel_edge_rx_lo};
-      L_EDGE_THR:
-      ln_rdata = {
-        1'b0, sel_edge_lo_hi, 1'b0, sel_edge_lo_lo, 1'b0, sel_edge_up_hi, 1'b0, sel_edge_up_lo
-      };
-      L_EDGE_TX: ln_rdata = {6'd0, sel_edge_tx_hi, 6'd0, sel_edge_tx_lo};
-      L_OFFSET: ln_rdata = {17'd0, sel_off_lo, 1'b0, sel_off_up};
-      L_LANE_STAT:
-      ln_rdata = {21'd0, sel_alarm, sel_limit, sel_clamp, sel_fail_step, 2'd0, sel_dead, sel_pass};
-      L_ILLEGAL: ln_rdata = sel_illegal;
-      L_WINDOW: ln_rdata = {16'd0, sel_window};
-      default: begin
-        ln_rdata = 32'd0;
-        ln_hit   = 1'b0;
-      end
-    endcase
+  // Setup-phase capture of the lane fields, packed by field
+  localparam integer LANE_BITS = 3 * (13 + 7 + 7 + 10) + (13 + 7 + 7 + 10) + (13 + 13) +
+                                 (4 * 7) + (10 + 10) + (7 + 7) + 32 + 16 + (4 + 5);
+
+  wire [LANE_BITS-1:0] ln_fields = {
+    sel_live_rxph,
+    sel_live_thu,
+    sel_live_thl,
+    sel_live_txph,
+    sel_shadow_rxph,
+    sel_shadow_thu,
+    sel_shadow_thl,
+    sel_shadow_txph,
+    sel_prev_rxph,
+    sel_prev_thu,
+    sel_prev_thl,
+    sel_prev_txph,
+    sel_rs_rxph,
+    sel_rs_thu,
+    sel_rs_thl,
+    sel_rs_txph,
+    sel_edge_rx_lo,
+    sel_edge_rx_hi,
+    sel_edge_up_lo,
+    sel_edge_up_hi,
+    sel_edge_lo_lo,
+    sel_edge_lo_hi,
+    sel_edge_tx_lo,
+    sel_edge_tx_hi,
+    sel_off_up,
+    sel_off_lo,
+    sel_illegal,
+    sel_window,
+    sel_fail_step,
+    sel_pass,
+    sel_dead,
+    sel_clamp,
+    sel_limit,
+    sel_alarm
+  };
+
+  reg [LANE_BITS-1:0] ln_fields_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ln_fields_q <= {LANE_BITS{1'b0}};
+      rd_field_q  <= {LANE_FIELDS{1'b0}};
+    end else if (setup_ph) begin
+      ln_fields_q <= ln_fields;
+      rd_field_q  <= rd_field & {LANE_FIELDS{in_lanes}};
+    end
   end
 
-  // Setup-phase capture. The global and lane words and their hits are held
-  // apart and picked after the registers, which keeps that pick off the
-  // path from paddr.
+  wire [12:0] q_live_rxph, q_shadow_rxph, q_prev_rxph, q_rs_rxph, q_edge_rx_lo, q_edge_rx_hi;
+  wire [6:0] q_live_thu, q_shadow_thu, q_prev_thu, q_rs_thu, q_off_up;
+  wire [6:0] q_live_thl, q_shadow_thl, q_prev_thl, q_rs_thl, q_off_lo;
+  wire [6:0] q_edge_up_lo, q_edge_up_hi, q_edge_lo_lo, q_edge_lo_hi;
+  wire [9:0] q_live_txph, q_shadow_txph, q_prev_txph, q_rs_txph, q_edge_tx_lo, q_edge_tx_hi;
+  wire [31:0] q_illegal;
+  wire [15:0] q_window;
+  wire [ 3:0] q_fail_step;
+  wire q_pass, q_dead, q_clamp, q_limit, q_alarm;
+
+  assign {
+    q_live_rxph,
+    q_live_thu,
+    q_live_thl,
+    q_live_txph,
+    q_shadow_rxph,
+    q_shadow_thu,
+    q_shadow_thl,
+    q_shadow_txph,
+    q_prev_rxph,
+    q_prev_thu,
+    q_prev_thl,
+    q_prev_txph,
+    q_rs_rxph,
+    q_rs_thu,
+    q_rs_thl,
+    q_rs_txph,
+    q_edge_rx_lo,
+    q_edge_rx_hi,
+    q_edge_up_lo,
+    q_edge_up_hi,
+    q_edge_lo_lo,
+    q_edge_lo_hi,
+    q_edge_tx_lo,
+    q_edge_tx_hi,
+    q_off_up,
+    q_off_lo,
+    q_illegal,
+    q_window,
+    q_fail_step,
+    q_pass,
+    q_dead,
+    q_clamp,
+    q_limit,
+    q_alarm
+  } = ln_fields_q;
+
+  // Access-phase field select, in the order of FIELD_OFFSET
+  wire [LANE_FIELDS*32-1:0] ln_words = {
+    {16'd0, q_window},
+    q_illegal,
+    {21'd0, q_alarm, q_limit, q_clamp, q_fail_step, 2'd0, q_dead, q_pass},
+    {17'd0, q_off_lo, 1'b0, q_off_up},
+    {6'd0, q_edge_tx_hi, 6'd0, q_edge_tx_lo},
+    {1'b0, q_edge_lo_hi, 1'b0, q_edge_lo_lo, 1'b0, q_edge_up_hi, 1'b0, q_edge_up_lo},
+    {3'd0, q_edge_rx_hi, 3'd0, q_edge_rx_lo},
+    {22'd0, q_rs_txph},
+    {1'b0, q_rs_thl, 1'b0, q_rs_thu, 3'd0, q_rs_rxph},
+    {22'd0, q_prev_txph},
+    {1'b0, q_prev_thl, 1'b0, q_prev_thu, 3'd0, q_prev_rxph},
+    {22'd0, q_shadow_txph},
+    {1'b0, q_shadow_thl, 1'b0, q_shadow_thu, 3'd0, q_shadow_rxph},
+    {22'd0, q_live_txph},
+    {1'b0, q_live_thl, 1'b0, q_live_thu, 3'd0, q_live_rxph}
+  };
+
+  reg [31:0] ln_rdata;
+  integer fi;
+
+  always @(*) begin
+    ln_rdata = 32'd0;
+    for (fi = 0; fi < LANE_FIELDS; fi = fi + 1) begin
+      ln_rdata = ln_rdata | ({32{rd_field_q[fi]}} & ln_words[fi*32+:32]);
+    end
+  end
+
+  // Setup-phase capture of the global word and the hits
   reg  [31:0] glb_rdata_q;
-  reg  [31:0] ln_rdata_q;
   reg         glb_hit_q;
   reg         ln_hit_q;
   reg         in_lanes_q;
@@ -925,6 +1054,7 @@ module pk_reg #(
   wire        eye_en = (PK_EYESCAN_EN != 0);
   wire        eye_ok = in_eye & ~(eye_busy & ~pwrite);
   wire        eye_read = in_eye & eye_en & ~eye_busy & ~pwrite;
+  wire        ln_hit = |rd_field;
 
   assign reg_eye_rd   = setup_ph & eye_read;
   assign reg_eye_addr = paddr[12:2];
@@ -932,7 +1062,6 @@ module pk_reg #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       glb_rdata_q <= 32'd0;
-      ln_rdata_q  <= 32'd0;
       glb_hit_q   <= 1'b0;
       ln_hit_q    <= 1'b0;
       in_lanes_q  <= 1'b0;
@@ -941,7 +1070,6 @@ module pk_reg #(
       eye_sel_q   <= 1'b0;
     end else if (setup_ph) begin
       glb_rdata_q <= glb_rdata;
-      ln_rdata_q  <= ln_rdata;
       glb_hit_q   <= glb_hit;
       ln_hit_q    <= ln_hit;
       in_lanes_q  <= in_lanes;
@@ -951,10 +1079,24 @@ module pk_reg #(
     end
   end
 
-  wire [31:0] rdata = in_lanes_q ? ln_rdata_q : (in_eye_q ? 32'd0 : glb_rdata_q);
+  // APB holds the access phase of a read in the clock after its setup
+  // phase, so a registered read flag gates prdata and no APB input reaches
+  // it. The global, lane and eye words are zero outside their own range and
+  // are simply ORed.
+  reg read_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= setup_ph & ~pwrite;
+    end
+  end
+
+  wire [31:0] rdata = glb_rdata_q | ln_rdata | ({32{eye_sel_q}} & eye_rd_data);
   wire        addr_hit = in_lanes_q ? ln_hit_q : (in_eye_q ? eye_ok_q : glb_hit_q);
 
-  assign prdata  = (access_ph && !pwrite) ? (eye_sel_q ? eye_rd_data : rdata) : 32'd0;
+  assign prdata  = {32{read_q}} & rdata;
   assign pslverr = access_ph & ~addr_hit;
 
 endmodule
