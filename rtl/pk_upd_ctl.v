@@ -138,8 +138,11 @@ module pk_upd_ctl (
 
   // Clocks since the last tracking request fell. The clear is registered,
   // because the fall comes late from the acknowledge, so the count holds
-  // a stale value in the clock after a fall and reads as zero then.
-  wire [CNT_W-1:0] interval = interval_clear_q ? {CNT_W{1'b0}} : interval_q;
+  // a stale value in the clock after a fall and reads as zero then. The
+  // clear picks between the two compares last, off the front of the wide
+  // compare.
+  wire interval_ok = interval_clear_q ? (cfg_min_interval == {CNT_W{1'b0}}) :
+                                        (interval_q >= cfg_min_interval);
 
   // ==========================================================================
   // Needs
@@ -150,7 +153,7 @@ module pk_upd_ctl (
   wire soft_retrain = reg_train_start && seq_init_complete;
 
   wire track_want = seq_init_complete && (update_need_q || (cfg_trk_en && track_diff));
-  wire track_ok = track_want && (interval >= cfg_min_interval) && !seq_gap_active && !verify_due_q;
+  wire track_ok = track_want && interval_ok && !seq_gap_active && !verify_due_q;
 
   // A pending tracking or eye-scan request yields to a retrain
   wire yield = retrain_need_q && !type_retrain;

@@ -30,10 +30,11 @@ module pk_upd_set #(
 
   assign differs = shadow != live;
 
-  // Next values without a swap. The swap comes late, so it picks between
-  // these and the swapped copies in the last gate.
+  // Next values with and without a swap. The swap comes late through the
+  // command arbitration and reaches every copy of the slice, so it is the
+  // select of the last gate and meets no other term before it. A write in
+  // the same clock wins over the swap in the swapped values.
   wire         write_first = restore || (load && probe_en) || rollback;
-  wire         swap_take = swap && !write_first;
   reg  [W-1:0] live_kept;
   reg  [W-1:0] prev_kept;
   reg  [W-1:0] shadow_next;
@@ -56,6 +57,9 @@ module pk_upd_set #(
     end
   end
 
+  wire [W-1:0] live_swapped = write_first ? live_kept : shadow;
+  wire [W-1:0] prev_swapped = write_first ? prev_kept : live;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live   <= RESET;
@@ -63,8 +67,8 @@ module pk_upd_set #(
       prev   <= RESET;
       afe    <= RESET;
     end else begin
-      live   <= swap_take ? shadow : live_kept;
-      prev   <= swap_take ? live : prev_kept;
+      live   <= swap ? live_swapped : live_kept;
+      prev   <= swap ? prev_swapped : prev_kept;
       shadow <= shadow_next;
 
       // Probe where enabled, live elsewhere
