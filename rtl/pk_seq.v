@@ -182,6 +182,11 @@ module pk_seq (
   // break the rules. This also keeps the acknowledge, which arrives late,
   // off the engines' ready paths.
   wire        slice_own = ctrl_own || job_active;
+
+  // Slice REF from the grant of a retrain or scan, so the clocks before its
+  // job starts keep the tREFI spacing too
+  wire        ref_en = job_active || retrain_pend_q || scan_pend_q || upd_retrain_go || upd_scan_go;
+
   wire        ctrl_cmd;
   wire        ctrl_ref = ctrl_cmd && (dfi_cmd_op == PK_OP_REF);
   wire        violation = ctrl_cmd && ctrl_own;
@@ -285,7 +290,7 @@ module pk_seq (
       .cfg_trefi     (cfg_trefi),
       .cfg_trfc      (cfg_trfc),
       .slice_own     (slice_own),
-      .ref_en        (job_active),
+      .ref_en        (ref_en),
       .pat_cmd_valid (pat_cmd_valid),
       .pat_cmd_op    (pat_cmd_op),
       .pat_cmd_addr  (pat_cmd_addr),
@@ -328,7 +333,8 @@ module pk_seq (
   wire        gap_reload = ctrl_ref && seq_init_complete;
   wire        gap_open = gap_reload && !ctrl_own;
 
-  wire [15:0] trfc_less_one = (cfg_trfc == 16'd0) ? 16'd0 : cfg_trfc - 16'd1;
+  // REFRESH refuses tRFC 0
+  wire [15:0] trfc_less_one = cfg_trfc - 16'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,14 +353,15 @@ module pk_seq (
     end
   end
 
-  // Tracker ownership of the gap
+  // Tracker ownership of the gap. A gap of one clock (tRFC 2) is not
+  // given to the tracker, whose registered hand-back would come after it.
   wire gap_ends = seq_gap_active && (seq_gap_left == 16'd1) && !gap_reload;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dft_own_q <= 1'b0;
     end else if (gap_open) begin
-      dft_own_q <= cfg_trk_en && (trfc_less_one != 16'd0) && !job_active;
+      dft_own_q <= cfg_trk_en && (trfc_less_one > 16'd1) && !job_active;
     end else if (dft_gap_done || violation || gap_ends) begin
       dft_own_q <= 1'b0;
     end

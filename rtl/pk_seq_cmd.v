@@ -142,12 +142,9 @@ module pk_seq_cmd (
   // WRTR data request and controller write latency
   // ==========================================================================
   // Both lines hold flags of commands issued k + 1 clocks ago in bit k. The
-  // WRTR request is registered, so its tap is one entry earlier. A request
-  // due less than a clock after its WRTR belongs to an unsupported negative
-  // write latency and never fires.
+  // WRTR request is registered, so its tap is one entry earlier. TIMING
+  // refuses CMD_DELAY + WL below 5, so neither tap falls before the head.
   wire [     TAP_W-1:0] lat_sum = {1'b0, delay_eff} + {1'b0, cfg_wl};
-  wire                  txpat_neg = lat_sum < 5'd5;
-  wire                  wrlat_neg = lat_sum < 5'd5;
   wire                  wrlat_zero = lat_sum == 5'd5;
   wire                  txpat_next = lat_sum == 5'd5;
   wire [     TAP_W-1:0] txpat_idx = lat_sum - 5'd6;
@@ -170,13 +167,13 @@ module pk_seq_cmd (
       wr_line_q   <= {WRLAT_LEN{1'b0}};
       txpat_req   <= 1'b0;
     end else begin
-      txpat_req   <= !txpat_neg && (txpat_next ? iss_wrtr : wrtr_taps[txpat_idx]);
+      txpat_req   <= txpat_next ? iss_wrtr : wrtr_taps[txpat_idx];
       wrtr_line_q <= {wrtr_line_q[TXPAT_LEN-2:0], iss_wrtr};
       wr_line_q   <= {wr_line_q[WRLAT_LEN-2:0], ctrl_wr};
     end
   end
 
-  wire wrdata_expect = wrlat_neg ? dfi_wrdata_en : wrlat_zero ? ctrl_wr : wr_taps[wrlat_idx];
+  wire wrdata_expect = wrlat_zero ? ctrl_wr : wr_taps[wrlat_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,6 +191,9 @@ module pk_seq_cmd (
   // ref_due is high in every clock at least tREFI after the last REF issued
   // from any source. own_ref_clear is high once tRFC has elapsed since the
   // last REF that the slice issued itself, and from reset until its first.
+  // Both compare the counts with the live REFRESH fields in the same clock,
+  // so a REFRESH write takes effect at once, including a tREFI below the
+  // count already reached.
   wire               iss_ref = iss_valid && (iss_op == PK_OP_REF);
 
   reg  [TIMER_W-1:0] since_ref_q;
@@ -201,27 +201,20 @@ module pk_seq_cmd (
 
   wire [TIMER_W-1:0] since_ref_inc = (since_ref_q == TIMER_MAX) ? TIMER_MAX : since_ref_q + 1'b1;
   wire [TIMER_W-1:0] since_own_inc = (since_own_q == TIMER_MAX) ? TIMER_MAX : since_own_q + 1'b1;
-  wire [TIMER_W-1:0] since_ref_d = iss_ref ? TIMER_ONE : since_ref_inc;
-  wire [TIMER_W-1:0] since_own_d = slice_ref ? TIMER_ONE : since_own_inc;
-
-  // Compare both outcomes from flops and pick late, off the arbitration path
-  wire               ref_due_inc = since_ref_inc >= cfg_trefi;
-  wire               ref_due_one = TIMER_ONE >= cfg_trefi;
-  wire               own_clear_inc = since_own_inc >= cfg_trfc;
-  wire               own_clear_one = TIMER_ONE >= cfg_trfc;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_ref_q   <= {TIMER_W{1'b0}};
-      since_own_q   <= TIMER_MAX;
-      ref_due       <= 1'b0;
-      own_ref_clear <= 1'b1;
+      since_ref_q <= {TIMER_W{1'b0}};
+      since_own_q <= TIMER_MAX;
     end else begin
-      since_ref_q   <= since_ref_d;
-      since_own_q   <= since_own_d;
-      ref_due       <= iss_ref ? ref_due_one : ref_due_inc;
-      own_ref_clear <= slice_ref ? own_clear_one : own_clear_inc;
+      since_ref_q <= iss_ref ? TIMER_ONE : since_ref_inc;
+      since_own_q <= slice_ref ? TIMER_ONE : since_own_inc;
     end
+  end
+
+  always @(*) begin
+    ref_due       = since_ref_q >= cfg_trefi;
+    own_ref_clear = since_own_q >= cfg_trfc;
   end
 
 endmodule

@@ -46,6 +46,7 @@ module pk_seq_chk (
     input logic [31:0] iss_addr,
     input logic        mrw_ready,
     input logic        job_active,
+    input logic        ref_en,
     input logic        ctrl_own,
     input logic        eng_live,
     input logic        thr_done,
@@ -240,7 +241,7 @@ module pk_seq_chk (
   // A REF that is due goes out at once unless the controller takes the clock
   a_ref_interval :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_active && slice_own && since_ref_q >= int'(cfg_trefi) && !ctrl_cmd |-> iss_ref);
+      ref_en && slice_own && since_ref_q >= int'(cfg_trefi) && !ctrl_cmd |-> iss_ref);
 
   a_init_after_trfc :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -253,8 +254,8 @@ module pk_seq_chk (
   a_init_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) seq_init_complete |=> seq_init_complete);
 
-  a_slice_ref_only_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) own_ref |-> job_active);
+  a_slice_ref_only_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) own_ref |-> ref_en);
 
   // --------------------------------------------------------------------------
   // Refresh gaps
@@ -346,6 +347,7 @@ bind pk_seq pk_seq_chk u_pk_seq_chk (
     .iss_addr         (u_cmd.iss_addr),
     .mrw_ready        (mrw_ready),
     .job_active       (job_active),
+    .ref_en           (ref_en),
     .ctrl_own      (ctrl_own),
     .eng_live         (eng_live),
     .thr_done         (thr_done),
