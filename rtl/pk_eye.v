@@ -109,7 +109,7 @@ module pk_eye (
   reg     [12:0] base_q;
   reg     [ 5:0] phase_q;
   reg     [ 6:0] code_q;
-  reg     [ 5:0] settle_q;
+  reg     [ 4:0] settle_q;
   reg     [ 3:0] issued_q;
   reg     [ 3:0] seen_q;
   reg     [ 7:0] count_q;
@@ -164,7 +164,7 @@ module pk_eye (
 
   wire [ 5:0] settle_sum = {2'd0, cfg_settle} + SETTLE_MARGIN;
   wire [ 5:0] flight = {2'd0, cfg_cmd_delay} + {1'b0, cfg_rl};
-  wire [ 5:0] settle_left = (settle_sum > flight) ? settle_sum - flight : 6'd0;
+  wire [ 4:0] settle_left = (settle_sum > flight) ? settle_sum[4:0] - flight[4:0] : 5'd0;
 
   wire        last_code = (code_q == 7'd127);
   wire        last_phase = (phase_q == PHASES[5:0] - 6'd1);
@@ -242,7 +242,7 @@ module pk_eye (
       base_q       <= PK_RXPH_RESET;
       phase_q      <= 6'd0;
       code_q       <= 7'd0;
-      settle_q     <= 6'd0;
+      settle_q     <= 5'd0;
       issued_q     <= 4'd0;
       seen_q       <= 4'd0;
       count_q      <= 8'd0;
@@ -308,10 +308,10 @@ module pk_eye (
             if (stop_now) begin
               end_result_q <= RES_ABORTED;
               state_q      <= S_DONE;
-            end else if (settle_q == 6'd0) begin
+            end else if (settle_q == 5'd0) begin
               state_q <= S_ISSUE;
             end else begin
-              settle_q <= settle_q - 6'd1;
+              settle_q <= settle_q - 5'd1;
             end
           end
 

@@ -101,6 +101,8 @@ module pk_thr (
   localparam [4:0] BUSY_GUARD = 5'd2;
   localparam integer WAIT_W = 6;
   localparam [WAIT_W-1:0] PROBE_STAGES = 6'd2;
+  // SETTLE 15 and the two stages make a wait of at most 17 clocks
+  localparam integer SETTLE_W = 5;
   localparam [7:0] SWEEP_POINTS = 8'd128;
 
   // ==========================================================================
@@ -123,17 +125,17 @@ module pk_thr (
   localparam [3:0] S_DONE = 4'd13;
   localparam [3:0] S_CENTRE = 4'd14;
 
-  reg [  ST_W-1:0] state_q;
-  reg              sweep_q;
-  reg              offset_q;
-  reg [   RXL-1:0] lanes_q;
-  reg [       4:0] timer_q;
-  reg [WAIT_W-1:0] settle_q;
-  reg [       2:0] bit_q;
-  reg [       6:0] point_q;
-  reg [       3:0] burst_q;
-  reg [RXL*DW-1:0] res_up_q;
-  reg [RXL*DW-1:0] res_lo_q;
+  reg [    ST_W-1:0] state_q;
+  reg                sweep_q;
+  reg                offset_q;
+  reg [     RXL-1:0] lanes_q;
+  reg [         4:0] timer_q;
+  reg [SETTLE_W-1:0] settle_q;
+  reg [         2:0] bit_q;
+  reg [         6:0] point_q;
+  reg [         3:0] burst_q;
+  reg [  RXL*DW-1:0] res_up_q;
+  reg [  RXL*DW-1:0] res_lo_q;
 
   // Fixed outputs
   assign thr_cmd_op      = PK_OP_RDTR;
@@ -392,10 +394,11 @@ module pk_thr (
   // Wait after a code change so the next burst reaches the pins settled
   wire [WAIT_W-1:0] settle_sum = {2'b00, cfg_settle} + PROBE_STAGES;
   wire [WAIT_W-1:0] flight = {1'b0, cfg_rl} + {2'b00, cfg_cmd_delay};
-  wire [WAIT_W-1:0] rd_wait = (settle_sum > flight) ? settle_sum - flight : {WAIT_W{1'b0}};
+  wire [SETTLE_W-1:0] rd_wait = (settle_sum > flight) ?
+      settle_sum[SETTLE_W-1:0] - flight[SETTLE_W-1:0] : {SETTLE_W{1'b0}};
 
-  wire [       3:0] last_burst = (cfg_bursts_pp == 4'd0) ? 4'd0 : cfg_bursts_pp - 4'd1;
-  wire              is_offset = offset_q;
+  wire [3:0] last_burst = (cfg_bursts_pp == 4'd0) ? 4'd0 : cfg_bursts_pp - 4'd1;
+  wire is_offset = offset_q;
 
   // ==========================================================================
   // Step state machine
@@ -407,7 +410,7 @@ module pk_thr (
       offset_q       <= 1'b0;
       lanes_q        <= {RXL{1'b0}};
       timer_q        <= 5'd0;
-      settle_q       <= {WAIT_W{1'b0}};
+      settle_q       <= {SETTLE_W{1'b0}};
       bit_q          <= 3'd0;
       point_q        <= 7'd0;
       burst_q        <= 4'd0;
@@ -544,7 +547,7 @@ module pk_thr (
           end
 
           S_SW_SETTLE: begin
-            if (settle_q == {WAIT_W{1'b0}}) begin
+            if (settle_q == {SETTLE_W{1'b0}}) begin
               thr_cmd_valid <= 1'b1;
               burst_q       <= 4'd0;
               state_q       <= S_SW_ISSUE;

@@ -4,7 +4,7 @@
 
 module pk_thr_edge #(
     parameter integer SUM_W   = 10,
-    parameter integer LEVEL_W = 9
+    parameter integer LEVEL_W = 8
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -24,7 +24,7 @@ module pk_thr_edge #(
 );
 
   localparam [SUM_W-1:0] ERR_MAX = {SUM_W{1'b1}};
-  localparam integer WIDE_W = SUM_W + 2;
+  localparam integer WIDE_W = SUM_W + 1;
 
   // ==========================================================================
   // Current run
@@ -32,8 +32,8 @@ module pk_thr_edge #(
   // An edge lies between a failing and a passing code. Its crossing is in
   // the half nearer the passing code when the two counts add up to more than
   // twice the crossing level, with the error curve taken as straight between
-  // them. The level input is four times the crossing level, so the sums are
-  // compared at twice their value.
+  // them. The level input is twice the crossing level rounded down, which
+  // gives the same answer for a whole sum.
   reg  [       6:0] run_lo_q;
   reg  [       7:0] run_len_q;
   reg  [ SUM_W-1:0] prev_err_q;
@@ -45,7 +45,7 @@ module pk_thr_edge #(
   wire [       7:0] run_len_d = run_len_q + 8'd1;
   wire [   SUM_W:0] start_sum = {1'b0, prev_err_q} + {1'b0, err};
   wire [WIDE_W-1:0] level_wide = {{(WIDE_W - LEVEL_W) {1'b0}}, level};
-  wire              start_half = {start_sum, 1'b0} > level_wide;
+  wire              start_half = start_sum > level_wide;
   wire              run_half_d = run_start ? start_half : run_half_q;
   wire [   SUM_W:0] run_sum_d = run_start ? start_sum : run_sum_q;
 
@@ -135,7 +135,7 @@ module pk_thr_edge #(
       hi_half    <= 1'b0;
       lo_heavier <= 1'b0;
     end else begin
-      hi_half    <= {best_hi_sum, 1'b0} > level_wide;
+      hi_half    <= best_hi_sum > level_wide;
       lo_heavier <= best_lo_sum_q > best_hi_sum;
     end
   end

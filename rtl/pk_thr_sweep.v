@@ -45,10 +45,11 @@ module pk_thr_sweep (
   // crosses 5/32 of the symbols probed, close to half of the one level that
   // fails at each edge. Noise moves these crossings far less than it moves
   // the last error-free codes.
-  // Four times the crossing level is 25 per burst, at most 375 in nine bits
-  localparam integer CROSS_W = 9;
-  localparam [CROSS_W-1:0] CROSS_PER_BURST = 9'd25;
-  localparam integer WIDE_W = SUM_W + 2;
+  // Twice the crossing level is 12.5 per burst, at most 187. It is held
+  // rounded down, which changes no compare against a whole error sum.
+  localparam integer CROSS_W = 8;
+  localparam [CROSS_W-1:0] CROSS_RESET = 8'd12;
+  localparam integer WIDE_W = SUM_W + 1;
 
   // --------------------------------------------------------------------------
   // Error sums over the bursts of one point
@@ -69,6 +70,7 @@ module pk_thr_sweep (
   reg     [  CROSS_W-1:0] cross_lim_q;
 
   wire    [          3:0] last_burst = (bursts == 4'd0) ? 4'd0 : bursts - 4'd1;
+  wire    [          3:0] burst_count = last_burst + 4'd1;
   wire                    take = enable && pat_res_valid;
   wire                    last = take && (burst_q == last_burst);
 
@@ -89,9 +91,9 @@ module pk_thr_sweep (
           {{(SUM_W - ERR_W) {1'b0}}, pat_res_lo_err[l*ERR_W+:ERR_W]};
       up_pass_d[l] = up_sum_d[l*SUM_W+:SUM_W] <= {2'b00, pass_tol};
       lo_pass_d[l] = lo_sum_d[l*SUM_W+:SUM_W] <= {2'b00, pass_tol};
-      up_cross_d[l] = {up_sum_d[l*SUM_W+:SUM_W], 2'b00} <=
+      up_cross_d[l] = {up_sum_d[l*SUM_W+:SUM_W], 1'b0} <=
           {{(WIDE_W - CROSS_W) {1'b0}}, cross_lim_q};
-      lo_cross_d[l] = {lo_sum_d[l*SUM_W+:SUM_W], 2'b00} <=
+      lo_cross_d[l] = {lo_sum_d[l*SUM_W+:SUM_W], 1'b0} <=
           {{(WIDE_W - CROSS_W) {1'b0}}, cross_lim_q};
     end
   end
@@ -138,12 +140,13 @@ module pk_thr_sweep (
     end
   end
 
-  // Crossing level, four times 5/32 of the symbols of one point
+  // Crossing level, twice 5/32 of the symbols of one point (12n + n/2)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cross_lim_q <= CROSS_PER_BURST;
+      cross_lim_q <= CROSS_RESET;
     end else begin
-      cross_lim_q <= CROSS_PER_BURST * {{(CROSS_W - 4) {1'b0}}, last_burst + 4'd1};
+      cross_lim_q <= {1'b0, burst_count, 3'b000} + {2'b00, burst_count, 2'b00} +
+          {5'b00000, burst_count[3:1]};
     end
   end
 
