@@ -20,7 +20,8 @@ FORMAL_RUNS := \
   pk_upd_ctl.prove pk_upd_ctl.progress pk_upd_ctl.cover pk_upd_ctl.progress_cover \
   pk_upd_store.prove pk_upd_store.cover \
   pk_mon_win.prove pk_mon_win.cover \
-  pk_dft_ctl.prove pk_dft_ctl.cover
+  pk_dft_ctl.prove pk_dft_ctl.cover \
+  pk_seq_gap.prove pk_seq_gap.cover
 
 FORMAL_RESULTS := $(FORMAL_BUILD)/results
 FORMAL_LOGS    := $(FORMAL_BUILD)/logs

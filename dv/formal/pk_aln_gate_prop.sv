@@ -60,6 +60,8 @@ module pk_aln_gate_prop #(
     run_q <= rst_n;
   end
 
+  // The gate delay and the latencies are cut to small ranges to keep the
+  // proof short. Larger values run only in simulation.
   always_comb begin
     if (init) assume (!rst_n);
     assume (upd_gate <= GATE_MAX);
@@ -69,7 +71,8 @@ module pk_aln_gate_prop #(
   end
 
   // The DRAM port is a register that reset clears, so no command reaches it
-  // in the first clock after reset.
+  // in the first clock after reset. The command path's proof asserts this
+  // as a_port_reset.
   always_comb begin
     if (!run_q) assume (!dram_cmd_valid);
   end

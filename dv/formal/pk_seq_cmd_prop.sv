@@ -35,8 +35,9 @@ module pk_seq_cmd_prop #(
   localparam int DELAY_MAX = 8;
   localparam int GAP_W = 4;
 
-  // Settings take any value at the start and hold it, as the sequencer
-  // keeps them while commands run
+  // Settings take any value at the start and hold it. Software may write
+  // TIMING and REFRESH at any time, so a change while commands run is left
+  // to the simulation copy of these properties.
   logic [ 3:0] cfg_cmd_delay;
   logic [15:0] cfg_trefi;
 
@@ -102,9 +103,15 @@ module pk_seq_cmd_prop #(
   // Environment
   // ==========================================================================
   logic init = 1'b1;
+  logic run_q = 1'b0;
 
-  always_ff @(posedge clk) init <= 1'b0;
+  always_ff @(posedge clk) begin
+    init  <= 1'b0;
+    run_q <= rst_n;
+  end
 
+  // CMD_DELAY keeps the register's range, which the simulation copy checks
+  // as a_settings_range. tREFI is cut to TREFI_MAX to keep the proof short.
   always_comb begin
     if (init) assume (!rst_n);
     assume (cfg_cmd_delay >= 1 && cfg_cmd_delay <= DELAY_MAX);
@@ -215,6 +222,10 @@ module pk_seq_cmd_prop #(
 
       // A REF is due tREFI clocks after the last one from any source
       a_ref_due : assert (ref_due == (since_ref_q >= cfg_trefi));
+
+      // The port is quiet in the first clock after reset, as the gate
+      // delay line's proof assumes
+      a_port_reset : assert (run_q || !dram_cmd_valid);
     end
   end
 

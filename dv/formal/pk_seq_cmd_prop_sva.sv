@@ -162,6 +162,26 @@ module pk_seq_cmd_prop_sva (
   a_ref_due :
   assert property (@(posedge clk) disable iff (!rst_n) ref_due == (since_ref_q >= int'(cfg_trefi)));
 
+  // The register unit refuses TIMING and REFRESH writes with a field out of
+  // range, so the settings stay within the ranges that the proof assumes.
+  a_settings_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_cmd_delay >= 4'd1 && cfg_cmd_delay <= 4'd8 && cfg_trefi != 16'd0);
+
+  // The port is quiet in the first clock after reset, as the gate delay
+  // line's proof assumes. Flops start at random values, so the check waits
+  // for a clock in reset.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_port_reset :
+  assert property (@(posedge clk) reset_seen && rst_n && !$past(rst_n) |-> !dram_cmd_valid);
+
 endmodule
 
 bind pk_seq_cmd pk_seq_cmd_prop_sva u_pk_seq_cmd_prop_sva (

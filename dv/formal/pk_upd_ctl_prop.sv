@@ -42,7 +42,10 @@ module pk_upd_ctl_prop #(
   // ==========================================================================
   // Settings
   // ==========================================================================
-  // Latencies take any value at the start and hold it.
+  // Latencies take any value at the start and hold it. A later TIMING or
+  // TRACK write is left to the simulation copy, which also checks the
+  // register ranges below as a_settings_range. SETTLE_MAX keeps the proof
+  // short.
   logic [3:0] cfg_settle;
   logic [3:0] cfg_cmd_delay;
   logic [4:0] cfg_rl;

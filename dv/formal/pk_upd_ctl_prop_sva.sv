@@ -223,6 +223,15 @@ module pk_upd_ctl_prop_sva (
       req && track && !swapped_q && prompt_q && prompt_now && resp_timeout > ack_latency |->
       since_rise_q <= ack_latency + 1);
 
+  // ==========================================================================
+  // Settings within the ranges that the proof assumes
+  // ==========================================================================
+  // The register unit refuses a TIMING write with a field out of range.
+  a_settings_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_cmd_delay >= 4'd1 && cfg_cmd_delay <= 4'd8 && cfg_rl >= 5'd4 && cfg_rl <= 5'd16 &&
+      cfg_wl >= 4'd1 && cfg_wl <= 4'd8);
+
 endmodule
 
 bind pk_upd_ctl pk_upd_ctl_prop_sva u_pk_upd_ctl_prop_sva (
