@@ -94,13 +94,13 @@ coverage-units:
 	    || true; \
 	done
 
-# The top level and the units run one after the other, each with the full
-# number of jobs, and the report gives the time of the whole run.
+# The top level and the units write to separate folders, so they run side
+# by side and the unit builds stay off the end of the run. Each takes up to
+# COV_JOBS jobs. The report gives the time of the whole run.
 coverage-run:
 	@mkdir -p $(COV_BUILD)
 	@date +%s > $(COV_BUILD)/start
-	@$(MAKE) -f dv/coverage.mk --no-print-directory coverage-top
-	@$(MAKE) -f dv/coverage.mk --no-print-directory coverage-units
+	@$(MAKE) -f dv/coverage.mk --no-print-directory -j 2 coverage-top coverage-units
 
 # ----------------------------------------------------------------------------
 # Merge
@@ -131,7 +131,8 @@ coverage-merge: coverage-run
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
-# The report fails the target when lines or branches are under the limit,
+# The report fails the target when the lines or branches of the whole RTL,
+# or of any one unit (the files of one name prefix), are under the limit,
 # or when a cover point of the test plan is missing or never hit.
 coverage: coverage-merge
 	@status=0; \

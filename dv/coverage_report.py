@@ -147,14 +147,25 @@ def main():
         for kind in KINDS:
             units[unit(path)][kind][0] += entry[kind][0]
             units[unit(path)][kind][1] += entry[kind][1]
+    # Every unit is held to the limit on its own, so that a well covered
+    # unit cannot hide a poorly covered one in the total.
     print()
     print(f"{'unit':32s} {'lines':>21s} {'branches':>21s}")
+    short = []
     for name in sorted(units):
-        print(f"{name:32s} {figure(units[name]['line'])} {figure(units[name]['branch'])}")
+        under = [kind for kind in KINDS if units[name][kind][1]
+                 and 100.0 * units[name][kind][0] < options.limit * units[name][kind][1]]
+        verdict = f" under {options.limit:g}% in {' and '.join(under)}" if under else ""
+        if under:
+            short.append(name)
+        print(f"{name:32s} {figure(units[name]['line'])} {figure(units[name]['branch'])}"
+              f"{verdict}")
 
     # Totals against the limit
     print()
-    failed = False
+    failed = bool(short)
+    if short:
+        print(f"units under the limit: {' '.join(short)}")
     shares = {}
     for kind in KINDS:
         hit = sum(units[name][kind][0] for name in units)
@@ -197,6 +208,7 @@ def main():
     seconds = f", {int(time.time()) - options.start} s" if options.start else ""
     print()
     print(f"coverage: lines {shares['line']:.1f}%, branches {shares['branch']:.1f}%, "
+          f"{len(short)} units under the limit, "
           f"test plan cover points {reached} of {len(planned)} hit{seconds}")
 
     if options.uncovered:
