@@ -2,6 +2,7 @@
 # ============================================================================
 # layout_report.py : layout table of every unit for the README
 # ============================================================================
+import hashlib
 import json
 import re
 import sys
@@ -12,6 +13,7 @@ ROUTED_LINE = re.compile(r"^routed (all|incomplete)$")
 CORNER_LINE = re.compile(r"^corner (\S+) delay (max|min)$")
 SLACK_LINE = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)")
 VERDICTS = {0: "equal", 1: "different", 2: "no answer"}
+TREE = Path(__file__).resolve().parent.parent / "rtl"
 
 
 class Missing(Exception):
@@ -126,12 +128,83 @@ def port_budgets(netlist, constraints, unit):
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlist
 # ----------------------------------------------------------------------------
+# Only a finished proof counts as equal. The exit code, the verdict and the
+# end state must all say so.
 def equivalence(path):
     report = read_json(path)
     code = report.get("exit_code")
     if code is None:
         return "not finished"
-    return VERDICTS.get(code, f"not run (exit {code})")
+    verdict = VERDICTS.get(code, f"not run (exit {code})")
+    if verdict == "equal" and (report.get("verdict") != "EQUIVALENT" or report.get("end") != "pass"):
+        return f"unproved ({report.get('verdict')}, {report.get('end')})"
+    return verdict
+
+
+# ----------------------------------------------------------------------------
+# Sources of a unit
+# ----------------------------------------------------------------------------
+# The files of a unit are those of every module below it and the files they
+# include. A name of a module anywhere in a file's text counts as an
+# instance, which can only add files.
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.S)
+MODULE = re.compile(r"\bmodule\s+(\w+)")
+INCLUDE = re.compile(r'`include\s+"([^"]+)"')
+STRING = re.compile(r'"[^"\n]*"')
+WORD = re.compile(r"\b\w+\b")
+
+
+def unit_sources(root, unit):
+    if not root.is_dir():
+        raise Missing(f"no sources {root}")
+    texts = {}
+    owner = {}
+    for path in sorted(root.rglob("*.v")):
+        text = COMMENT.sub(" ", path.read_text())
+        texts[path] = text
+        for name in MODULE.findall(text):
+            owner[name] = path
+    if unit not in owner:
+        raise Missing(f"no module {unit} in {root}")
+
+    files = set()
+    pending = [owner[unit]]
+    while pending:
+        path = pending.pop()
+        if path in files:
+            continue
+        files.add(path)
+        for word in set(WORD.findall(STRING.sub(" ", texts[path]))) & owner.keys():
+            pending.append(owner[word])
+        for name in INCLUDE.findall(texts[path]):
+            found = [found for found in root.rglob(name) if found.is_file()]
+            if not found:
+                raise Missing(f"no include {name} under {root}")
+            files.update(found)
+    return {str(path.relative_to(root)): path.read_bytes() for path in files}
+
+
+def digest(sources):
+    sha = hashlib.sha256()
+    for name in sorted(sources):
+        sha.update(name.encode() + b"\0" + sources[name] + b"\0")
+    return sha.hexdigest()[:12]
+
+
+# The routed netlist must be proved against the RTL of the tree. The layout
+# may come from an earlier text of the unit, which is noted but passes when
+# that proof holds.
+def source_state(build, unit):
+    tree = unit_sources(TREE, unit)
+    proved = unit_sources(build / unit / "equiv" / "rtl", unit)
+    laid = unit_sources(build / unit / "rtl", unit)
+    changed = sorted(set(tree) ^ set(proved) | {name for name in tree.keys() & proved.keys()
+                                                if tree[name] != proved[name]})
+    fault = None
+    if changed:
+        fault = f"equivalence proved against RTL that differs from the tree in {', '.join(changed)}"
+    note = "the same text" if digest(laid) == digest(tree) else "an earlier text"
+    return f"{unit:<10} sources {digest(tree)} ({len(tree)} files), layout from {note}", fault
 
 
 # ----------------------------------------------------------------------------
@@ -163,6 +236,7 @@ def unit_row(build, unit):
     corners = read(corner_report, reports / "6_corners.rpt")
     routed, slacks = corners if corners is not None else (None, {})
     verdict = read(equivalence, build / unit / "equiv" / "report.json")
+    sources = read(source_state, build, unit)
     results = base / "results" / "asap7" / unit / "base"
     budgets = read(port_budgets, results / "6_final.v", results / "6_final.sdc", unit)
 
@@ -179,6 +253,8 @@ def unit_row(build, unit):
                       f" such as {budgets[1][0]}")
     if verdict not in (None, "equal"):
         faults.append(f"routed netlist equivalence: {verdict}")
+    if sources is not None and sources[1]:
+        faults.append(sources[1])
 
     def cell(value, form="{}"):
         return "missing" if value is None else form.format(value)
@@ -187,7 +263,8 @@ def unit_row(build, unit):
     row += [cell(slacks.get((corner, delay)), "{:.1f}") for corner in CORNERS for delay in ("max", "min")]
     timed = None if budgets is None else f"{budgets[0] - len(budgets[1]):,} of {budgets[0]:,}"
     row += [cell(drc), cell(routed), cell(timed), cell(verdict)]
-    return row, faults
+    note = f"{unit:<10} sources missing" if sources is None else sources[0]
+    return row, note, faults
 
 
 # ----------------------------------------------------------------------------
@@ -258,14 +335,18 @@ def main():
         return 2
     build = Path(arguments[0])
     rows = []
+    notes = []
     problems = []
     for unit in arguments[1:]:
-        row, faults = unit_row(build, unit)
+        row, note, faults = unit_row(build, unit)
         rows.append(row)
+        notes.append(note)
         problems += [f"{unit}: {fault}" for fault in faults]
 
     table = rst_table(rows)
     print(table)
+    print()
+    print("\n".join(notes))
     if document is not None and not replace_table(document, table):
         problems.append(f"no layout table in {document}")
     for problem in problems:

@@ -79,18 +79,23 @@ $(PNR_TARGETS): libraries
 # Routed netlist against the RTL
 # ----------------------------------------------------------------------------
 # The check reads the routed netlist in place of the synthesized one, with
-# the stages of the synthesis run that the layout started from.
+# the stages of the synthesis run that the layout started from. The
+# reference is the RTL of the tree at the time of the check, copied first,
+# so a layout made before an edit elsewhere in the tree still counts once
+# it is proved against the text that is released.
 equiv_unit = $(patsubst pnr-equiv-%,%,$@)
 equiv_dir  = $(PNR_BUILD)/$(equiv_unit)/equiv
 
 $(EQUIV_TARGETS): TOP = $(equiv_unit)
-$(EQUIV_TARGETS): FILELIST = $(PNR_BUILD)/$(TOP)/rtl/pk_slice.f
+$(EQUIV_TARGETS): FILELIST = $(equiv_dir)/rtl/pk_slice.f
 $(EQUIV_TARGETS): EQUIV_CLOCK = $(if $(filter pk_glue,$(equiv_unit)),pk_clk,clk)
 $(EQUIV_TARGETS): libraries
-	@test -f $(PNR_BUILD)/$(TOP)/flow/results/asap7/$(TOP)/base/6_final.v -a -f $(FILELIST) || \
+	@test -f $(PNR_BUILD)/$(TOP)/flow/results/asap7/$(TOP)/base/6_final.v -a \
+	  -d $(PNR_BUILD)/$(TOP)/stages || \
 	  { echo "no routed netlist of $(TOP), run make pnr-$(TOP)" >&2; exit 1; }
 	@rm -rf $(equiv_dir)
 	@mkdir -p $(equiv_dir)/in $(equiv_dir)/synth
+	@cp -r rtl $(equiv_dir)/rtl
 	@cp -r $(PNR_BUILD)/$(TOP)/stages $(equiv_dir)/in/stages
 	@cp $(PNR_BUILD)/$(TOP)/flow/results/asap7/$(TOP)/base/6_final.v $(equiv_dir)/synth/$(TOP).v
 	@echo "equivalence of the routed $(TOP) in $(equiv_dir)"
