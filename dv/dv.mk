@@ -10,6 +10,11 @@ DV_SIM      ?= verilator
 DV_TIMEOUT  ?= 600
 DV_JOBS     ?= $(shell nproc)
 DV_CFLAGS   ?= -O2 -std=c++17
+# The second code table and the minimal build serve few runs, so their models
+# are compiled with less optimization, which saves far more build time than
+# it adds to those runs.
+DV_ALT_CFLAGS ?= -O0 -std=c++17
+DV_MIN_CFLAGS ?= -O1 -std=c++17
 DV_VFLAGS   ?=
 DV_TRACE    ?= 0
 
@@ -24,13 +29,14 @@ DV_SRCS    := $(DV_MODELS) \
               $(DV_TB)/apb.cpp $(DV_TB)/ctrl.cpp $(DV_TB)/harness.cpp \
               $(DV_TB)/tlm.cpp $(DV_TB)/tests.cpp $(DV_TB)/tests_upd.cpp \
               $(DV_TB)/tests_trk.cpp $(DV_TB)/tests_eye.cpp \
-              $(DV_TB)/tests_reg.cpp \
+              $(DV_TB)/tests_reg.cpp $(DV_TB)/tests_cov.cpp \
+              $(DV_TB)/tests_mut.cpp \
               $(DV_TB)/main.cpp
 DV_HDRS    := $(wildcard $(DV_TB)/*.h) sw/pk_regs.h
-# The port checker, the simulation copies of the formal properties and the
-# test plan's cover points
-DV_SVA     := dv/sva/pk_slice_chk.sv $(wildcard dv/formal/*_prop_sva.sv) \
-              dv/sva/pk_cover_chk.sv
+# The port checker, the tracker's checker, the simulation copies of the
+# formal properties and the test plan's cover points
+DV_SVA     := dv/sva/pk_slice_chk.sv dv/sva/pk_dft_chk.sv \
+              $(wildcard dv/formal/*_prop_sva.sv) dv/sva/pk_cover_chk.sv
 DV_RTL     := $(wildcard rtl/*.v rtl/wrap/*.v rtl/include/*.vh) $(DV_FILELIST)
 
 # The second code table replaces the include file in a build of its own.
@@ -44,6 +50,8 @@ include dv/tb/tests_upd.mk
 include dv/tb/tests_trk.mk
 include dv/tb/tests_eye.mk
 include dv/tb/tests_reg.mk
+include dv/tb/tests_cov.mk
+include dv/tb/tests_mut.mk
 
 DV_TESTS ?= \
   models.1 \
@@ -68,7 +76,9 @@ DV_TESTS ?= \
   $(DV_TESTS_UPD) \
   $(DV_TESTS_TRK) \
   $(DV_TESTS_EYE) \
-  $(DV_TESTS_REG)
+  $(DV_TESTS_REG) \
+  $(DV_TESTS_COV) \
+  $(DV_TESTS_MUT)
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -114,6 +124,7 @@ $(DV_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS)
 	$(call dv_verilate,$(DV_OBJ),) > $(DV_BUILD)/build_$(DV_SIM).log 2>&1 || \
 	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM).log; exit 1; }
 
+$(DV_ALT_BIN): DV_CFLAGS = $(DV_ALT_CFLAGS)
 $(DV_ALT_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS) $(DV_ALT_VH)
 	@mkdir -p $(DV_ALT_OBJ)
 	@rm -f $(addprefix $(DV_ALT_OBJ)/,$(DV_TB_OBJS))
@@ -122,6 +133,7 @@ $(DV_ALT_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS) $(DV_ALT_VH)
 	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM)_alt.log; exit 1; }
 
 # Minimal build, eye scanner and tracker left out
+$(DV_MIN_BIN): DV_CFLAGS = $(DV_MIN_CFLAGS)
 $(DV_MIN_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS)
 	@mkdir -p $(DV_MIN_OBJ)
 	@rm -f $(addprefix $(DV_MIN_OBJ)/,$(DV_TB_OBJS))
@@ -143,6 +155,17 @@ $(DV_MODEL_BIN): $(DV_MODELS) $(DV_TB)/model_test.cpp $(DV_HDRS)
 DV_RESULTS := $(DV_BUILD)/results
 DV_LOGS    := $(DV_BUILD)/logs
 DV_STATUS  := $(addprefix $(DV_RESULTS)/,$(addsuffix .status,$(DV_TESTS)))
+
+# The longest runs start first, so that a parallel run does not end on one
+# of them. The rest keep the order of the list.
+DV_LONG    ?= track_drift.2 track_drift.3 eye_scan.1 eye_scan.2 both_eyes_closed.1 \
+              eye_scan_abort.1 train_latency.1 track_range.1 aggressor_victim.1 \
+              track_drift.1 eye_scan_settle.1 eye_scan_training.1 eye_scan_refresh.1 \
+              track_drift_max.1 eye_scan_denied.1 update_cost.1 update_cost_rl16.1 \
+              train_restart.1
+DV_ORDER   := $(addprefix $(DV_RESULTS)/,$(addsuffix .status, \
+                $(foreach run,$(DV_LONG),$(filter $(run),$(DV_TESTS))) \
+                $(filter-out $(DV_LONG),$(DV_TESTS))))
 
 dv_name = $(basename $(1))
 dv_seed = $(patsubst .%,%,$(suffix $(1)))
@@ -170,7 +193,7 @@ build-listed: $(sort $(foreach run,$(DV_TESTS),$(if $(filter models,$(call dv_na
 # failed, but does not fail the target. Every entry there gives its reason.
 DV_KNOWN := dv/tests/known_failures.txt
 
-run: $(DV_STATUS)
+run: $(DV_ORDER)
 	@pass=0; fail=0; new=0; \
 	for status in $(DV_STATUS); do \
 	  run=$$(basename $$status .status); \
@@ -187,7 +210,7 @@ run: $(DV_STATUS)
 $(DV_RESULTS)/%.status: FORCE
 	@mkdir -p $(DV_RESULTS) $(DV_LOGS)
 	@rm -f $@
-	@rc=0; \
+	@rc=0; start=$$(date +%s); \
 	timeout --kill-after=10 $(DV_TIMEOUT) $(call dv_cmd,$*) > $(DV_LOGS)/$*.log 2>&1 || rc=$$?; \
 	case $$rc in \
 	  0)   status=pass ;; \
@@ -195,6 +218,7 @@ $(DV_RESULTS)/%.status: FORCE
 	  *)   status=fail ;; \
 	esac; \
 	echo $$status > $@; \
-	printf '%-8s %-28s %s\n' $$status $(call dv_name,$*) "seed $(call dv_seed,$*)"
+	printf '%-8s %-28s %-8s %5s s\n' $$status $(call dv_name,$*) "seed $(call dv_seed,$*)" \
+	  $$(( $$(date +%s) - start ))
 
 FORCE:

@@ -345,6 +345,44 @@ void Harness::read_latency() {
   ctrl_->set_latency(wrlat, rdlat);
 }
 
+bool Harness::train(const char* test, uint64_t watchdog, uint64_t limit, uint64_t* clocks) {
+  uint64_t start = clock_;
+  set_watchdog(watchdog);
+  apb_.wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
+  bool done = run_until([this] { return init_complete(); }, limit);
+  if (clocks) *clocks = clock_ - start;
+  if (!check(done, "%s: training not complete within %llu clocks", test,
+             static_cast<unsigned long long>(limit))) {
+    return false;
+  }
+  read_latency();
+  return true;
+}
+
+TrainedError Harness::trained_error(uint32_t lanes) {
+  TrainedError result;
+  int          rl = timing_.rl;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    std::array<double, kSettingKinds>& error = result.lane[lane];
+    uint32_t live = apb_.lane_rd(lane, PK_LN_LIVE_RX);
+    error[kReadPhase] = PK_LN_RX_PHASE(live) - channel_->read_phase_centre(lane, rl, gate_);
+    error[kUpperCode] = PK_LN_RX_UPPER(live) - channel_->upper_centre(lane);
+    error[kLowerCode] = PK_LN_RX_LOWER(live) - channel_->lower_centre(lane);
+    if (lane < kTxLanes) {
+      error[kWritePhase] = PK_LN_TX_PHASE(apb_.lane_rd(lane, PK_LN_LIVE_TX)) -
+                           channel_->write_phase_centre(lane);
+    }
+    if (!((lanes >> lane) & 1u)) continue;
+    for (int kind = 0; kind < kSettingKinds; ++kind) {
+      if (result.worst_lane[kind] < 0 || std::fabs(error[kind]) > result.worst[kind]) {
+        result.worst[kind]      = std::fabs(error[kind]);
+        result.worst_lane[kind] = lane;
+      }
+    }
+  }
+  return result;
+}
+
 // ============================================================================
 // Eye state
 // ============================================================================

@@ -75,6 +75,16 @@ struct LaneRestore {
   int write_phase = 512;
 };
 
+// Live settings minus the channel model's centres. The largest distance of
+// each kind is taken over the lanes asked for.
+enum SettingKind { kReadPhase, kWritePhase, kUpperCode, kLowerCode, kSettingKinds };
+
+struct TrainedError {
+  std::array<std::array<double, kSettingKinds>, kRxLanes> lane{};
+  std::array<double, kSettingKinds>                       worst{};
+  std::array<int, kSettingKinds>                          worst_lane{{-1, -1, -1, -1}};
+};
+
 struct HarnessConfig {
   uint64_t      seed = 1;
   ChannelConfig channel;
@@ -149,6 +159,10 @@ class Harness {
   void disable_tracking();
   void read_latency();  // LATENCY into the controller
 
+  // TRAIN_START, then clocks until dfi_init_complete and LATENCY read. A
+  // training not complete within limit clocks fails the test.
+  bool train(const char* test, uint64_t watchdog, uint64_t limit, uint64_t* clocks = nullptr);
+
   int                                      restored_gate() const { return gate_; }
   const std::array<LaneRestore, kRxLanes>& restored() const { return restored_; }
 
@@ -190,6 +204,9 @@ class Harness {
   // AFE codes on both sides of the last swap
   const AfeCodes& before_swap() const { return before_swap_; }
   const AfeCodes& after_swap() const { return after_swap_; }
+
+  // Live settings against the channel model's centres, in steps and codes
+  TrainedError trained_error(uint32_t lanes);
 
   void finish();  // end-of-test checks
 

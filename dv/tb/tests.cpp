@@ -871,20 +871,10 @@ int test_edc_busy(const TestArgs& args) {
 // ============================================================================
 // Training
 // ============================================================================
-struct TrainResult {
-  bool     done   = false;
-  uint64_t clocks = 0;
-};
+constexpr uint64_t kTrainLimit = 400000;
 
-TrainResult train(Harness& h, uint64_t limit = 400000) {
-  TrainResult result;
-  uint64_t    start = h.now();
-  h.set_watchdog(limit + 100000);
-  h.apb().wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
-  result.done   = h.run_until([&] { return h.init_complete(); }, limit + 20000);
-  result.clocks = h.now() - start;
-  if (result.done) h.read_latency();
-  return result;
+bool train(Harness& h, const char* test, uint64_t* clocks = nullptr) {
+  return h.train(test, kTrainLimit + 100000, kTrainLimit + 20000, clocks);
 }
 
 // Every lane against the channel's analytic centres, figures printed. The
@@ -972,14 +962,13 @@ int test_train_accuracy(const TestArgs& args) {
   h.reset();
   h.program_timing();
   h.disable_tracking();
-  TrainResult result = train(h);
+  uint64_t clocks = 0;
+  bool     done   = train(h, "train_accuracy", &clocks);
   h.note("train_accuracy: training took %llu clocks, TRAIN_CLOCKS %u",
-         static_cast<unsigned long long>(result.clocks), h.apb().rd(PK_REG_TRAIN_CLOCKS));
-  if (!h.check(result.done, "train_accuracy: training not complete within 400,000 clocks")) {
-    return h.errors();
-  }
-  h.check(result.clocks <= 400000, "train_accuracy: training took %llu clocks",
-          static_cast<unsigned long long>(result.clocks));
+         static_cast<unsigned long long>(clocks), h.apb().rd(PK_REG_TRAIN_CLOCKS));
+  if (!done) return h.errors();
+  h.check(clocks <= kTrainLimit, "train_accuracy: training took %llu clocks",
+          static_cast<unsigned long long>(clocks));
   check_accuracy(h, 0, "train_accuracy");
   traffic_after_training(h, 5000);
   h.finish();
@@ -994,10 +983,7 @@ int test_dead_lane(const TestArgs& args) {
   h.program_timing();
   h.disable_tracking();
   h.apb().wr(PK_REG_IRQ_ENABLE, PK_IRQ_DEAD_LANE | PK_IRQ_TRAIN_DONE);
-  TrainResult result = train(h);
-  if (!h.check(result.done, "dead_lane: training not complete with lane %d closed", dead)) {
-    return h.errors();
-  }
+  if (!train(h, "dead_lane")) return h.errors();
   uint32_t dead_mask = h.apb().rd(PK_REG_LANE_DEAD);
   uint32_t stat      = h.apb().lane_rd(dead, PK_LN_LANE_STAT);
   uint32_t irq       = h.apb().rd(PK_REG_IRQ_STATUS);
@@ -1049,8 +1035,7 @@ int test_train_restart(const TestArgs& args) {
   h.reset();
   h.program_timing();
   h.disable_tracking();
-  TrainResult first = train(h);
-  if (!h.check(first.done, "train_restart: first training not complete")) return h.errors();
+  if (!train(h, "train_restart")) return h.errors();
   Apb&        apb  = h.apb();
   Controller& ctrl = h.ctrl();
   uint32_t    cfg  = apb.rd(PK_REG_TRAIN_CFG);
@@ -1113,8 +1098,7 @@ int test_refresh_during_training(const TestArgs& args) {
   h.reset();
   h.program_timing();
   h.disable_tracking();
-  TrainResult result = train(h);
-  if (!h.check(result.done, "refresh: training not complete")) return h.errors();
+  if (!train(h, "refresh")) return h.errors();
 
   // REF spacing on the DRAM port while the slice owned the bus
   auto check_spacing = [&](int64_t from, int64_t to, const char* phase) {
@@ -1175,8 +1159,7 @@ int test_write_wrap(const TestArgs& args) {
   h.reset();
   h.program_timing();
   h.disable_tracking();
-  TrainResult result = train(h);
-  if (!h.check(result.done, "write_wrap: training not complete")) return h.errors();
+  if (!train(h, "write_wrap")) return h.errors();
   for (int lane = 0; lane < kTxLanes; lane += 2) {
     h.note("write_wrap: lane %d write eye centre %.1f (PI %d)", lane,
            h.channel().write_phase_centre(lane),
@@ -1223,6 +1206,8 @@ const std::vector<TestInfo>& tests() {
     list.insert(list.end(), eye.begin(), eye.end());
     const std::vector<TestInfo>& reg = reg_tests();
     list.insert(list.end(), reg.begin(), reg.end());
+    const std::vector<TestInfo>& cov = cov_tests();
+    list.insert(list.end(), cov.begin(), cov.end());
     return list;
   }();
   return all;

@@ -31,6 +31,7 @@ const std::vector<TestInfo>& upd_tests();
 const std::vector<TestInfo>& trk_tests();
 const std::vector<TestInfo>& eye_tests();
 const std::vector<TestInfo>& reg_tests();
+const std::vector<TestInfo>& cov_tests();
 const TestInfo*              find_test(const std::string& name);
 int                          run_test(const TestInfo& test, const TestArgs& args);
 

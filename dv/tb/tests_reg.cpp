@@ -18,6 +18,7 @@
 namespace pk {
 
 const std::vector<TestInfo>& reg_tests();
+const std::vector<TestInfo>& mut_tests();
 
 namespace {
 
@@ -545,41 +546,31 @@ void report_term(Harness& h, const TermWatch& watch, const char* test, const cha
 // model's analytic centres
 void check_trained(Harness& h, const char* test) {
   Apb&     apb  = h.apb();
-  int      gate = h.restored_gate();
-  int      rl   = h.timing().rl;
   uint32_t pass = apb.rd(PK_REG_LANE_PASS);
   uint32_t dead = apb.rd(PK_REG_LANE_DEAD);
-  double   worst_phase = 0.0, worst_code = 0.0;
   h.check((pass | dead) == kAllTerm && (pass & dead) == 0,
           "%s: LANE_PASS 0x%05x and LANE_DEAD 0x%05x do not split the lanes", test, pass, dead);
+  TrainedError error = h.trained_error(pass);
   for (int lane = 0; lane < kRxLanes; ++lane) {
-    uint32_t live_rx = apb.lane_rd(lane, PK_LN_LIVE_RX);
-    double   phase   = PK_LN_RX_PHASE(live_rx) - h.channel().read_phase_centre(lane, rl, gate);
-    double   upper   = PK_LN_RX_UPPER(live_rx) - h.channel().upper_centre(lane);
-    double   lower   = PK_LN_RX_LOWER(live_rx) - h.channel().lower_centre(lane);
-    double   write   = 0.0;
-    if (lane < kTxLanes) {
-      write = PK_LN_TX_PHASE(apb.lane_rd(lane, PK_LN_LIVE_TX)) -
-              h.channel().write_phase_centre(lane);
-    }
-    if (!((pass >> lane) & 1u)) {
-      uint32_t stat = apb.lane_rd(lane, PK_LN_LANE_STAT);
-      h.note("%s: lane %d not passed, LANE_STAT 0x%03x (failing step %u), read phase %+.1f, "
-             "write phase %+.1f steps, thresholds %+.1f/%+.1f codes from the centre",
-             test, lane, stat, PK_LN_STAT_STEP(stat), phase, write, upper, lower);
-      continue;
-    }
-    worst_phase = std::max({worst_phase, std::fabs(phase), std::fabs(write)});
-    worst_code  = std::max({worst_code, std::fabs(upper), std::fabs(lower)});
-    h.check(std::fabs(phase) <= 2.0 && std::fabs(write) <= 2.0,
-            "%s: lane %d read phase %+.1f, write phase %+.1f steps from the centre", test, lane,
-            phase, write);
-    h.check(std::fabs(upper) <= 2.0 && std::fabs(lower) <= 2.0,
-            "%s: lane %d thresholds %+.1f/%+.1f codes from the centre", test, lane, upper, lower);
+    if ((pass >> lane) & 1u) continue;
+    const std::array<double, kSettingKinds>& off = error.lane[lane];
+    uint32_t stat = apb.lane_rd(lane, PK_LN_LANE_STAT);
+    h.note("%s: lane %d not passed, LANE_STAT 0x%03x (failing step %u), read phase %+.1f, "
+           "write phase %+.1f steps, thresholds %+.1f/%+.1f codes from the centre",
+           test, lane, stat, PK_LN_STAT_STEP(stat), off[kReadPhase], off[kWritePhase],
+           off[kUpperCode], off[kLowerCode]);
   }
+  double worst_phase = std::max(error.worst[kReadPhase], error.worst[kWritePhase]);
+  double worst_code  = std::max(error.worst[kUpperCode], error.worst[kLowerCode]);
+  h.check(worst_phase <= 2.0, "%s: lane %d read phase %.2f, lane %d write phase %.2f steps from "
+          "the centre", test, error.worst_lane[kReadPhase], error.worst[kReadPhase],
+          error.worst_lane[kWritePhase], error.worst[kWritePhase]);
+  h.check(worst_code <= 2.0, "%s: lane %d upper threshold %.2f, lane %d lower threshold %.2f "
+          "codes from the centre", test, error.worst_lane[kUpperCode], error.worst[kUpperCode],
+          error.worst_lane[kLowerCode], error.worst[kLowerCode]);
   h.note("%s: gate %d, LANE_PASS 0x%05x, LANE_DEAD 0x%05x, passing lanes' largest phase error "
          "%.2f steps, threshold error %.2f codes",
-         test, gate, pass, dead, worst_phase, worst_code);
+         test, h.restored_gate(), pass, dead, worst_phase, worst_code);
 }
 
 // ============================================================================
@@ -718,14 +709,20 @@ int test_cmd_in_training(const TestArgs& args) {
 
 }  // namespace
 
+// The tracker tests for single-line faults are listed with these
 const std::vector<TestInfo>& reg_tests() {
-  static const std::vector<TestInfo> list = {
-      {"reg_reset", test_reg_reset, false},
-      {"latency_reset", test_latency_reset, false},
-      {"reg_access", test_reg_access, false},
-      {"reg_term", test_reg_term, false},
-      {"cmd_in_training", test_cmd_in_training, true},
-  };
+  static const std::vector<TestInfo> list = [] {
+    std::vector<TestInfo> all = {
+        {"reg_reset", test_reg_reset, false},
+        {"latency_reset", test_latency_reset, false},
+        {"reg_access", test_reg_access, false},
+        {"reg_term", test_reg_term, false},
+        {"cmd_in_training", test_cmd_in_training, true},
+    };
+    const std::vector<TestInfo>& mut = mut_tests();
+    all.insert(all.end(), mut.begin(), mut.end());
+    return all;
+  }();
   return list;
 }
 

@@ -31,7 +31,8 @@ constexpr uint64_t kTrainLimit  = 400000;
 constexpr int64_t  kSampleEvery = 1000;
 constexpr int      kReportLimit = 8;  // violations printed one by one
 
-enum Kind { kRead, kWrite, kUpper, kLower, kKinds };
+enum Kind { kRead = kReadPhase, kWrite = kWritePhase, kUpper = kUpperCode, kLower = kLowerCode,
+            kKinds = kSettingKinds };
 const char* const kKindName[kKinds] = {"read phase", "write phase", "upper threshold",
                                        "lower threshold"};
 
@@ -139,15 +140,7 @@ void set_latencies(Bench& b, const LatencySet& set) {
 
 bool train(Bench& b, const char* test, uint64_t* clocks = nullptr) {
   uint64_t start = b.h.now();
-  b.h.set_watchdog(kTrainLimit + 100000);
-  apb(b).wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
-  bool done = b.h.run_until([&] { return b.h.init_complete(); }, kTrainLimit + 20000);
-  if (clocks) *clocks = b.h.now() - start;
-  if (!b.h.check(done, "%s: training not complete within %llu clocks", test,
-                 static_cast<unsigned long long>(kTrainLimit + 20000))) {
-    return false;
-  }
-  b.h.read_latency();
+  if (!b.h.train(test, kTrainLimit + 100000, kTrainLimit + 20000, clocks)) return false;
   b.h.note("%s: training took %llu clocks, gate %d", test,
            static_cast<unsigned long long>(b.h.now() - start), b.h.restored_gate());
   return true;
@@ -166,31 +159,17 @@ bool bring_up(Bench& b, const LatencySet& set, const char* test, uint64_t* clock
 
 // Target 1: every setting within 2 steps or codes of the analytic centre
 void check_trained(Bench& b, const char* test) {
-  Channel& ch   = channel(b);
-  int      rl   = b.h.timing().rl;
-  int      gate = b.h.restored_gate();
-  double   worst[kKinds] = {};
   uint32_t pass = apb(b).rd(PK_REG_LANE_PASS);
   b.h.check(pass == kAllRx, "%s: LANE_PASS 0x%05x after training", test, pass);
-  for (int lane = 0; lane < kRxLanes; ++lane) {
-    uint32_t live = apb(b).lane_rd(lane, PK_LN_LIVE_RX);
-    double   error[kKinds] = {
-        std::fabs(PK_LN_RX_PHASE(live) - ch.read_phase_centre(lane, rl, gate)), 0.0,
-        std::fabs(PK_LN_RX_UPPER(live) - ch.upper_centre(lane)),
-        std::fabs(PK_LN_RX_LOWER(live) - ch.lower_centre(lane))};
-    if (lane < kTxLanes) {
-      uint32_t write = PK_LN_TX_PHASE(apb(b).lane_rd(lane, PK_LN_LIVE_TX));
-      error[kWrite]  = std::fabs(write - ch.write_phase_centre(lane));
-    }
-    for (int kind = 0; kind < kKinds; ++kind) {
-      worst[kind] = std::max(worst[kind], error[kind]);
-      double limit = (kind == kRead || kind == kWrite) ? kTrainSteps : kTrainCodes;
-      b.h.check(error[kind] <= limit, "%s: lane %d trained %s %.2f from the centre, target %.0f",
-                test, lane, kKindName[kind], error[kind], limit);
-    }
+  TrainedError error = b.h.trained_error(kAllRx);
+  for (int kind = 0; kind < kKinds; ++kind) {
+    double limit = (kind == kRead || kind == kWrite) ? kTrainSteps : kTrainCodes;
+    b.h.check(error.worst[kind] <= limit,
+              "%s: lane %d trained %s %.2f from the centre, target %.0f", test,
+              error.worst_lane[kind], kKindName[kind], error.worst[kind], limit);
   }
   b.h.note("%s: training error, read phase %.2f, write phase %.2f, upper %.2f, lower %.2f", test,
-           worst[kRead], worst[kWrite], worst[kUpper], worst[kLower]);
+           error.worst[kRead], error.worst[kWrite], error.worst[kUpper], error.worst[kLower]);
 }
 
 // ============================================================================

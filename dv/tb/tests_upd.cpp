@@ -23,13 +23,15 @@ const std::vector<TestInfo>& upd_tests();
 
 namespace {
 
-constexpr uint32_t kAllRx        = (1u << kRxLanes) - 1;
-constexpr uint32_t kAllTx        = (1u << kTxLanes) - 1;
-constexpr uint32_t kEdcMask      = 3u << kDqLanes;
-constexpr uint32_t kIrqAll       = 0x7FFu;
-constexpr int      kTypeTrack    = 0;
-constexpr int      kTypeRetrain  = 1;
-constexpr int      kRetrainBound = 1024;  // clocks from an alarm crossing
+constexpr uint32_t kAllRx         = (1u << kRxLanes) - 1;
+constexpr uint32_t kAllTx         = (1u << kTxLanes) - 1;
+constexpr uint32_t kEdcMask       = 3u << kDqLanes;
+constexpr uint32_t kIrqAll        = 0x7FFu;
+constexpr int      kTypeTrack     = 0;
+constexpr int      kTypeRetrain   = 1;
+constexpr int      kRetrainBound  = 1024;  // clocks from an alarm crossing
+constexpr uint64_t kTrainClocks   = 420000;
+constexpr uint64_t kTrainWatchdog = 1500000;
 
 // ============================================================================
 // Port watch
@@ -1868,15 +1870,6 @@ int test_retrain_window_clear(const TestArgs& args) {
 // feed no alarm over a long run, and a healthy lane still raises a retrain.
 constexpr uint64_t kDeadSoak = 150000;
 
-bool train_from_reset(Bench& b, const char* test) {
-  b.h.set_watchdog(1500000);
-  b.apb().wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
-  bool done = b.h.run_until([&] { return b.h.init_complete(); }, 420000);
-  if (!b.h.check(done, "%s: training not complete", test)) return false;
-  b.h.read_latency();
-  return true;
-}
-
 int test_dead_lane_alarm(const TestArgs& args) {
   const char* test = "dead_lane_alarm";
   Bench       b(args);
@@ -1886,7 +1879,7 @@ int test_dead_lane_alarm(const TestArgs& args) {
   b.h.program_timing();
   b.h.disable_tracking();
   b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
-  if (!train_from_reset(b, test)) return b.h.errors();
+  if (!b.h.train(test, kTrainWatchdog, kTrainClocks)) return b.h.errors();
   uint32_t dead_mask = b.apb().rd(PK_REG_LANE_DEAD);
   b.h.note("%s: lane %d closed, LANE_DEAD 0x%05x", test, dead, dead_mask);
   if (!b.h.check(dead_mask == (1u << dead), "%s: LANE_DEAD 0x%05x, lane %d closed", test, dead_mask,
@@ -2062,7 +2055,7 @@ int test_rollback_once(const TestArgs& args) {
   b.h.reset();
   b.h.program_timing();
   b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
-  if (!train_from_reset(b, test)) return b.h.errors();
+  if (!b.h.train(test, kTrainWatchdog, kTrainClocks)) return b.h.errors();
   set_phyupd_time(b, 1024, 16);
   set_monitor(b, 10, 64, 256, false);
   Controller& ctrl      = b.ctrl();
@@ -2367,7 +2360,7 @@ GapRun track_gaps(Bench& b, const LatencySet& set, int gaps, bool at_end, const 
   b.h.reset();
   b.h.program_timing();
   b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
-  if (!train_from_reset(b, test)) return GapRun();
+  if (!b.h.train(test, kTrainWatchdog, kTrainClocks)) return GapRun();
   b.h.check(b.apb().rd(PK_REG_TRACK) & 1u, "%s: TRACK.ENABLE clear", test);
   b.watch.settle_rd   = SettleStats();
   b.watch.settle_rdtr = SettleStats();
@@ -2878,7 +2871,7 @@ int test_update_refresh_verify(const TestArgs& args) {
   b.h.reset();
   b.h.program_timing();
   b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
-  if (!train_from_reset(b, test)) return b.h.errors();
+  if (!b.h.train(test, kTrainWatchdog, kTrainClocks)) return b.h.errors();
   set_phyupd(b, 2000, 64, 4);
   set_phyupd_time(b, 300, 16);
   set_monitor(b, 10, 64, 256, false);
@@ -3060,7 +3053,7 @@ int test_bad_override_alarm(const TestArgs& args) {
   b.h.reset();
   b.h.program_timing();
   b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
-  if (!train_from_reset(b, test)) return b.h.errors();
+  if (!b.h.train(test, kTrainWatchdog, kTrainClocks)) return b.h.errors();
   const int kTimeout = 4000, kBackoff = 1024, kAck = 4, kLog2 = 8;
   set_phyupd(b, kTimeout, 64, kAck);
   set_phyupd_time(b, kBackoff, 16);
@@ -3203,7 +3196,7 @@ int test_both_eyes_closed(const TestArgs& args) {
   b.h.reset();
   b.h.program_timing();
   b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
-  if (!train_from_reset(b, test)) return b.h.errors();
+  if (!b.h.train(test, kTrainWatchdog, kTrainClocks)) return b.h.errors();
   b.h.check(b.apb().rd(PK_REG_TRACK) & 1u, "%s: TRACK.ENABLE clear", test);
 
   // Reported dead at the read gate
@@ -3356,7 +3349,7 @@ int test_train_min(const TestArgs& args) {
   b.h.reset();
   b.h.program_timing();
   b.apb().wr(PK_REG_IRQ_ENABLE, kIrqAll);
-  if (!train_from_reset(b, test)) return b.h.errors();
+  if (!b.h.train(test, kTrainWatchdog, kTrainClocks)) return b.h.errors();
   uint32_t pass = b.apb().rd(PK_REG_LANE_PASS), dead = b.apb().rd(PK_REG_LANE_DEAD);
   b.h.note("%s: TRAIN_CLOCKS %u, LANE_PASS 0x%05x, LANE_DEAD 0x%05x", test,
            b.apb().rd(PK_REG_TRAIN_CLOCKS), pass, dead);

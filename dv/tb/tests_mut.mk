@@ -1,0 +1,6 @@
+# ============================================================================
+# tests_mut.mk : tracker tests for single-line faults, name.seed
+# ============================================================================
+DV_TESTS_MUT := \
+  rollback_read_phase.1 \
+  reset_after_swap.1
