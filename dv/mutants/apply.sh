@@ -15,7 +15,7 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 id=${1:-}
-timeout_s=${MUTANT_TIMEOUT:-600}
+timeout_s=${MUTANT_TIMEOUT:-1800}
 # The generated model takes most of a build's time at -O2 and about a sixth
 # of it at -O0, while the tests named in the table still end well inside the
 # time-out.

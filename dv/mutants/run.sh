@@ -5,9 +5,11 @@
 # Usage: dv/mutants/run.sh
 #
 # Runs apply.sh on each row with a test, and prove.sh on each row whose test
-# is "proof", a few at a time, and ends with the line "N killed, P proved
-# equivalent, M survived, K without verdict". Rows listed in waivers.tsv may
-# survive. Exits non-zero on any other survivor or any row without a verdict.
+# is "proof" or "proof:MODULE", a few at a time, and ends with the line
+# "N killed, P proved equivalent, M survived, K without verdict". Rows listed
+# in waivers.tsv may survive, and a proof that finds the outputs parting
+# counts as a survivor. A row that names neither has no verdict. Exits
+# non-zero on any other survivor or any row without a verdict.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -16,18 +18,18 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 jobs=${MUTANT_JOBS:-4}
 
-ids=$(awk -F'\t' 'NR > 2 && $7 != "" { print $1 }' "$table")
-[ -n "$ids" ] || { echo "run.sh: no row names a test"; echo "0 killed, 0 survived, 0 without verdict"; exit 1; }
+ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
+[ -n "$ids" ] || { echo "run.sh: no rows in $table"; echo "0 killed, 0 proved equivalent, 0 survived, 0 without verdict"; exit 1; }
 
 mkdir -p build/mutants
 run_row() {
   local id=$1 test
   test=$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")
-  if [ "$test" = proof ]; then
-    dv/mutants/prove.sh "$id"
-  else
-    dv/mutants/apply.sh "$id"
-  fi
+  case $test in
+    '') echo "$id error the row names no test or proof" ;;
+    proof | proof:*) dv/mutants/prove.sh "$id" ;;
+    *) dv/mutants/apply.sh "$id" ;;
+  esac
 }
 export -f run_row
 export table
@@ -40,7 +42,7 @@ for id in $ids; do
   case $verdict in
     "$id killed") killed=$((killed + 1)) ;;
     "$id equivalent") proved=$((proved + 1)) ;;
-    "$id survived")
+    "$id survived" | "$id differs")
       survived=$((survived + 1))
       if ! { [ -f "$waivers" ] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; }; then
         bad=1
