@@ -155,9 +155,11 @@ sections 4.3 and 6.
 ``upd_bus_own`` is high while a granted window gives the slice the bus.
 ``upd_retrain_go`` and ``upd_scan_go`` pulse at the grant of a retrain or an
 eye-scan request, and ``seq_retrain_done`` pulses when that job has finished
-and tRFC has elapsed since the slice's last REF. ``mon_retrain_req`` is high
-while any alarm that may cause a retrain is raised, and ``mon_all_clear`` is
-high once no alarm has been raised for one full window.
+and tRFC has elapsed since the slice's last REF. The sequencer issues its own
+REF from the clock after such a grant, before the job itself starts, and until
+the job has ended. ``mon_retrain_req`` is high while any alarm that may cause a
+retrain is raised, and ``mon_all_clear`` is high once no alarm has been raised
+for one full window.
 
 The update controller reports one-clock events on ``upd_evt`` and its retrain
 state on ``upd_retrain_state``, as the two tables below list.
@@ -299,8 +301,7 @@ also runs while ``upd_trk_hold`` is high, when the dither is skipped.
 The verify RDTR of a receive gap waits for the controller's bursts to drain
 only when WL + WCRCL is more than RL. Otherwise no write CRC can be framed
 after a burst issued in the gap, so the RDTR follows the controller's last
-reads at once and the verify leaves room for a pair at the largest
-latencies.
+reads at once.
 
 D is half the trained eye width plus D_MARGIN, from the trained edges, so
 both probe points sit just outside the eye, where the error count of a burst
@@ -334,9 +335,16 @@ Edges of zero width leave the lane unprobed.
 Every lane holds two probe-point pipelines. The first serves the parameter
 in hand and takes its range end from the staged parameter select. The second
 is built at the DAC width and always works on the lower threshold, which is
-probed together with the upper one. A lane forms the votes of both every
-clock from its registered sums, and the lower threshold is decided one clock
-after the upper, so the gap's decide strobe never reaches the vote adders.
+probed together with the upper one. The edges of the parameter in hand are
+registered from the sequencer's select, beside the lane's copy of the select,
+so the width subtracter starts at flops. A lane forms the votes and the
+accumulator steps of both pipelines every clock from registers. It registers
+the gap's decide strobe, decides the parameter in hand one clock after the
+strobe and the lower threshold one clock later, so neither the strobe nor an
+adder lies on the path to a step target. The lower threshold's step can so
+fall in the clock that ends the gap, and it is then posted with the pending
+steps. The burst results are registered where they enter the tracker,
+because their valid strobe reaches the sums of every lane.
 
 Commands are timed from the programmed CMD_DELAY, RL and WL. A read is
 sampled from CMD_DELAY + RL - 1 clocks after its issue and a write leaves the
@@ -350,6 +358,23 @@ two pairs of a receive gap alternates. The fit is judged with the idle times
 of the gap's own bursts, measured from the last command to the last framed
 burst. Until a burst of its kind has been measured, an idle time is taken as
 its pin latency plus 16 clocks.
+
+At the largest latencies (CMD_DELAY 8, RL 16, WL 8, WCRCL 8) a gap of the
+default tRFC has room for one pair of points, and the gap after a swap has
+room for its verify but for no pair. If every gap that probed posted its
+steps, every other gap would only verify, and because the gap kinds
+alternate, one kind would never be probed. The tracker therefore keeps the
+gap kind over a gap that only verified a swap, and the next two gaps hold
+their steps in the lanes instead of posting them. The third gap posts its
+own steps together with the held ones. A receive gap with room for one pair
+leaves the other pair to the next gap, which is then a receive gap too. At
+these latencies every fourth gap verifies a swap and the three gaps between
+probe the write phase, the read phase and the thresholds, one each, so a
+swap carries at most one step of every setting. Held steps are dropped when
+a swap happens or tracking is disabled before they are posted, and together
+with the gap's own steps when a gap is abandoned.
+At smaller latencies the gap after a swap has room for a pair, no gap only
+verifies, and every gap posts its steps.
 
 3.5 Threshold calibration
 -------------------------
@@ -407,3 +432,19 @@ engine's copy of the DRAM registers stays true. The request, its outcome and
 the lane and slicer of the last scan are held by the scanner and read in
 EYE_STATUS. An EYE_START that the scanner does not accept never reaches the
 update controller.
+
+3.8 Registers
+-------------
+
+The register unit completes every APB access in its access phase, but the
+address is already stable in the setup phase. A write decodes the address
+registered in the setup phase. A read registers the global word in the setup
+phase. For a per-lane register it registers every field of the addressed
+lane, selected by the lane bits of the address alone, together with a one-hot
+flag for the register offset, and picks the field in the access phase. A flag
+registered from the setup phase of a read also gates ``prdata``, so only the
+eye-scan RAM data reaches ``prdata`` from an input in the same clock, and
+``prdata`` is zero outside the access phase of a read. Every register returns
+the value it held in the setup phase of the read. A SHADOW write reaches the
+settings store in its own access phase, so a read that follows it at once
+returns the new value.

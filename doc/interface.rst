@@ -216,11 +216,12 @@ clocks after the clock of its WR, where
     tWRLAT = CMD_DELAY + WL - 5
 
 and WL is the DRAM write latency in the TIMING register. The slice publishes
-tWRLAT in the LATENCY register. A TIMING write that would make tWRLAT
-negative (CMD_DELAY + WL below 5) is refused and the old timing kept
-(section 9.9). ``dfi_wrdata_en`` in clock *t* puts the burst on ``afe_tx_sym`` in
-clock *t*+5, so it leaves the pins in the interval of clock *t*+6, which is
-the DRAM's write interval for a WR taken in clock *t* - tWRLAT (section 6.2).
+tWRLAT in the LATENCY register once ``dfi_init_complete`` is high. A TIMING
+write that would make tWRLAT negative (CMD_DELAY + WL below 5) is refused and
+the old timing kept (section 9.9). ``dfi_wrdata_en`` in clock *t* puts the
+burst on ``afe_tx_sym`` in clock *t*+5, so it leaves the pins in the interval
+of clock *t*+6, which is the DRAM's write interval for a WR taken in clock
+*t* - tWRLAT (section 6.2).
 
 4.3 Read timing
 ---------------
@@ -232,8 +233,9 @@ the RD, where
     tRDLAT = CMD_DELAY + GATE + 6
 
 and GATE is the trained slice gate delay. Both tRDLAT and GATE are published in
-the LATENCY register once ``dfi_init_complete`` is high. Read bursts return in
-issue order and back-to-back RD commands return back-to-back bursts.
+the LATENCY register once ``dfi_init_complete`` is high, and LATENCY reads
+zero before that. Read bursts return in issue order and back-to-back RD
+commands return back-to-back bursts.
 
 ``dfi_rddata_err`` is high with a burst that held an illegal pair on any DQ
 lane or a CRC failure in either byte group. The data of an illegal pair reads
@@ -823,7 +825,9 @@ symbols whose scanned slicer bit differs from the expected pattern, saturated
 at 255, in the word and byte given in section 9.4. A clean point reads 0.
 The scan runs only inside a granted eye-scan window and never writes live,
 shadow or previous settings, so the lane returns to its live settings when
-the window ends.
+the window ends. A window granted while the drift tracker uses a refresh gap
+starts the scan only once the tracker has finished with that gap, so other
+lanes can be away from their live settings until then.
 
 EYE_START is accepted when ``dfi_init_complete`` is high, EYE_CFG.LANE is 0
 to 17, the lane is not dead and no scan is pending or running. An accepted

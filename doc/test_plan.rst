@@ -121,6 +121,22 @@ dead_lane                  1          One lane with both eyes closed: LANE_DEAD 
                                       ``irq``, training completes, the other lanes'
                                       phases within 2 steps and thresholds within
                                       4 codes, their data correct under traffic
+train_all_dead             1          Every lane closed before training. Each is      Dead lane
+                                      dead at step 3 as the model's step outcome
+                                      gives it, TRAIN_DONE, DEAD_LANE and ``irq``,
+                                      and ``dfi_init_complete`` rises. RDTR and
+                                      WRTR after step 3 are printed.
+cmd_in_init_step           1          An MRW from the controller in each of the 64    Rule break
+                                      clocks after TRAIN_START, over the DRAM
+                                      initialization step. All 64 reach the DRAM,
+                                      PROTO bit 0 and its interrupt, TRAIN_DONE, RL,
+                                      WL and WCRCL at the DRAM as programmed, every
+                                      lane passed within 2 steps and 2 codes.
+restore_refresh            1          tREFI 2 and tRFC 1, then the restore sequence.  Refresh
+                                      REF at most tREFI apart while the slice owns
+                                      the bus, RL, WL and WCRCL at the DRAM as
+                                      programmed, live, shadow and previous equal
+                                      to the restore values.
 train_restart              1          Retrain from each step 1 to 8 after a first     Restart
                                       training. Steps seen in STATUS belong to the
                                       restart and run in order, TRAIN_DONE, data
@@ -306,6 +322,20 @@ retrain_refresh        1      Retrains under traffic at tREFI 1024, 613 and     
                               first command reaches the DRAM at least tRFC
                               after the last slice REF, no DRAM rule break,
                               data written before each retrain reads back.
+retrain_in_gap         1      Trained with the tracker on. A retrain request    Corner case
+                              held until the controller's next REF and granted
+                              20 clocks into its gap. TRAIN_DONE, PROTO clear,
+                              retrain state 0, every lane passed within 2
+                              steps and 2 codes, and the request falls no
+                              sooner than tRFC after the slice's last REF.
+cmd_in_tracker_gap     1      Trained, tracker on, traffic. An MRW from the     Rule break,
+                              controller while the tracker probes in the gap    tracker
+                              of a controller REF: one MRW on the DRAM port,
+                              PROTO bit 0 and its interrupt, AFE codes back at
+                              live after the gap, live, shadow and previous
+                              unchanged. A later gap is probed, and 20,000
+                              clocks of traffic follow with no ALARM and
+                              every read correct.
 retrain_drain          1      WR in the clock before the retrain grant,         C6
                               restart at step 2 and at step 7. No EDC probe
                               before the WR's CRC word is sampled, no TX
@@ -335,6 +365,16 @@ update_deadline        1      A controller that keeps issuing reads through a   
                               in. Then two swaps in a row with TRACK.ENABLE
                               clear: the second request follows MIN_INTERVAL
                               after the first, with no refresh gap between.
+update_deadline_write  1      As update_deadline with WR in place of RD. The    Deadline
+                              controller issues WR to fresh addresses from
+                              the request's rise through the granted window,
+                              at WIN_DEADLINE 64 and 20. Only WR in the
+                              window, the request falls in the clock after
+                              the deadline clock, no AFE change, live, shadow
+                              and previous kept, UPD_DEADLINE and PROTO bit
+                              0. The retry rises ACK_LATENCY + BACKOFF after
+                              the fall and swaps the overrides in, and every
+                              write of the window reads back.
 update_refresh         1      A tracking request high across a controller REF   Corner case
                               and granted 20 clocks into its gap: swap inside
                               the gap, the request falls H clocks after the
@@ -582,6 +622,63 @@ eye_scan_training     1       EYE_START during the initial training is          
                               kept, its request rises only after the retrain
                               and the scan at BURSTS 15 is complete and
                               correct.
+eye_scan_command      1       One controller RD 60,000 clocks into a granted    Eye scanner,
+                              scan at BURSTS 1, which breaks the bus rules.     bus rules
+                              The RD reaches the DRAM port, PROTO bit 0 and
+                              its interrupt are set, and exactly 8,192 RDTR
+                              follow the RD, so the scan restarts from its
+                              first point. RESULT complete, every PI and DAC
+                              code used, settings kept and every point
+                              against the model.
+eye_scan_late_dead    1       EYE_START for a healthy lane while a retrain      Eye scanner,
+                              waits for its grant, then the lane is closed.     dead lane
+                              The retrain marks it dead with DEAD_LANE, no
+                              scan request rises before the retrain ends, and
+                              the request is refused at its grant with no
+                              RDTR. RESULT refused, EYE_DONE, RAM, AFE codes
+                              and settings unchanged.
+eye_scan_abort_point  1       EYE_ABORT at BURSTS 15 once the first RDTR of a   Eye scanner
+                              point is on the DRAM port, in point 0 and in
+                              point 200. The point is left unfinished (fewer
+                              than 15 of its RDTR), no more points changed in
+                              the RAM than were finished, each consistent with
+                              the model, RESULT aborted, EYE_DONE, request
+                              down within 128 clocks or the tRFC rule,
+                              settings and AFE codes kept, PROTO clear.
+eye_scan_settle       1       SETTLE 15 at CMD_DELAY 1, RL 4 and WL 4, so the   Eye scanner,
+                              scanner waits after each probe change. Complete   settle time
+                              scans at BURSTS 1 and 3 against the model. Then
+                              EYE_ABORT within the wait after a probe change:
+                              no RDTR after that change, RESULT aborted, no
+                              more points changed than finished, settings
+                              kept.
+eye_scan_low_phase    1       One lane's eye moved to read phase 12 at gate RL  Eye scanner
+                              + 6 and restored there. A scan at BURSTS 4 uses
+                              exactly the PI codes of read phases 0 to 43, so
+                              the first phase indices saturate at 0. RESULT
+                              complete, 32,768 RDTR, every point and both
+                              edges against the model.
+eye_scan_refresh      1       tREFI 2 and tRFC 1 at CMD_DELAY 1 and RL 4,       Eye scanner,
+                              trained, then a scan at BURSTS 15, so REF splits  refresh
+                              the RDTR of each point. RESULT complete, every
+                              point and both edges against the model, REF at
+                              most tREFI apart in the window, and the request
+                              falls only once tRFC has passed since the last
+                              REF.
+eye_scan_ref_end      1       tREFI 300 and tRFC 250 after a restore. Six       Eye scanner,
+                              scans aborted at spread-out clocks and one        refresh
+                              retrain: each request falls no sooner than tRFC
+                              after the slice's last REF, RESULT aborted and
+                              settings kept, TRAIN_DONE after the retrain.
+eye_scan_in_gap       1       As retrain_in_gap with an eye-scan request at     Eye scanner,
+                              BURSTS 1, the tracker switched off after the      refresh
+                              grant. The clocks in which the tracker holds
+                              other lanes off their live codes are printed,
+                              and all 8,192 RDTR of the scan follow the last
+                              of them. From the end of the gap on no lane but
+                              the scanned slicer moves, RESULT complete,
+                              every point against the model, PROTO clear and
+                              the tRFC rule at the fall.
 aggressor_victim      1       AGGRESSOR_EN with one DQ and one EDC victim,      Pattern
                               from reset. Every RDTR of training and scans      engine,
                               carries the sources of section 9.8 of the         target 1

@@ -353,8 +353,11 @@ initial values, and takes a test name and a seed (``Vtb +test=traffic
 +seed=3``). The second code table is built with its include folder ahead of
 the RTL's, and the code model reads the same file. ``make test`` builds both
 binaries and the model self-test once, runs every entry of the test list in
-parallel, prints one line per run and ends with the line ``N passed, M
-failed``. The make variables are listed in the table below.
+parallel, prints one line per run with its wall time and ends with the line
+``N passed, M failed``. The runs named in DV_LONG start first. The binaries
+of the second code table and of the minimal build serve few runs, so they
+are compiled at -O0 and -O1, which takes about a seventh and a fifth of the
+-O2 build's time. The make variables are listed in the table below.
 
 ============  ===========  ===================================================
 Variable      Default      Use
@@ -364,6 +367,7 @@ DV_SIM        verilator    ``simulator`` builds the same harness with the
 DV_TESTS      full list    Runs as ``name.seed``
 DV_TIMEOUT    600          Seconds before a run is stopped and counted failed
 DV_JOBS       cores        Parallel builds and runs
+DV_LONG       long runs    Runs started ahead of the rest of the list
 DV_BUILD      build/dv     Objects, logs and status files
 DV_TRACE      0            1 adds waveform dumping, and a run given
                            ``+trace=FILE`` writes every signal to FILE
@@ -378,12 +382,18 @@ DV_TRACE      0            1 adds waveform dumping, and a run given
 Seven units are proved with SymbiYosys on small configurations: the gate
 delay line, the write-CRC queue, the command path, the update handshake, the
 settings store, the monitor's sliding window and the drift tracker's gap
-sequencer. A formal wrapper instantiates each unit, drives every input
-freely, holds the settings in small ranges and checks every property as an
-immediate assertion against a reference written from the specification. The
-wrapper starts in reset, and reset may assert again in any later clock. The
-same properties are written as concurrent assertions in a checker bound to
-each unit, which the simulator runs with the unit and top-level tests.
+sequencer. The training sequencer's refresh gaps are proved as an eighth. A
+formal wrapper instantiates each unit, drives every input freely, holds the
+settings in small ranges and checks every property as an immediate assertion
+against a reference written from the specification. The wrapper starts in
+reset, and reset may assert again in any later clock. The same properties are
+written as concurrent assertions in a checker bound to each unit, which the
+simulator runs with the unit and top-level tests.
+
+Where a wrapper assumes the behaviour of a neighbouring unit, that unit's
+proof asserts the same rule on its outputs and its bound checker asserts it
+in simulation. The assumptions that no unit guarantees are listed in section
+4.6.
 
 Every proof is unbounded, by PDR or by k-induction, so no property rests on a
 bounded check. Cover runs show that the wrappers reach the cases that matter,
@@ -413,9 +423,10 @@ pk_upd_store    Full size, 18 receive and 16 transmit lanes         k-induction,
                                                                     depth 1
 pk_mon_win      4 buckets of 4 bits and 3-bit events, so a bucket   k-induction,
                 saturates within three clocks                       depth 1
-pk_dft_ctl      tRFC 5 to 65,535, held from reset, with the         PDR
-                sequencer's gap count and bus ownership in the
-                wrapper, every other input free
+pk_dft_ctl      Any tRFC, the gap inputs free under the refresh     PDR
+                gap rules, every other input free
+pk_seq          Full unit with its command path, every input free,  PDR
+                settings included
 ==============  ==================================================  ============
 
 4.2 Properties
@@ -446,8 +457,9 @@ a_wcrc_pending      ``wcrc_pending`` is high exactly while a write CRC frame is
 ==================  ==========================================================
 
 The wrapper assumes no command on the DRAM port in the first clock after
-reset, because the port register is cleared by reset. The bound checker
-asserts the same rule.
+reset, because the port register is cleared by reset. The command path's
+proof asserts this rule as ``a_port_reset``, and its bound checker asserts it
+in simulation.
 
 4.2.2 Write-CRC queue
 ~~~~~~~~~~~~~~~~~~~~~
@@ -498,6 +510,7 @@ a_eng_order
 a_ref_due           A REF is due tREFI clocks after the last REF from any
                     source, so with ``a_ref_taken`` an owned, enabled slice
                     issues REF within tREFI clocks
+a_port_reset        The DRAM port is quiet in the first clock after reset
 ==================  ==========================================================
 
 4.2.4 Update handshake
@@ -619,10 +632,9 @@ keep the induction at depth 1.
 4.2.7 Tracker gap release
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The wrapper holds a copy of the sequencer's gap count and tracker ownership.
-A controller REF while the controller owns the bus opens a gap of tRFC - 1
-clocks, any REF restarts the count, and a controller command while the slice
-owns the bus takes the gap back and aborts the tracker in the next clock.
+The tracker's gap inputs (``own``, ``seq_gap_start``, ``seq_gap_active``,
+``seq_gap_left`` and ``seq_abort``) are free, and the wrapper assumes only
+the refresh gap rules of section 4.2.8, which the sequencer's proof asserts.
 Every other input of the gap sequencer is free, so bursts may never be
 accepted, lanes may stay busy and results may never return. The properties
 are listed in the table below.
@@ -632,16 +644,46 @@ Assertion           Property
 ==================  ==========================================================
 a_release           In every gap that it owns, the tracker pulses
                     ``dft_gap_done`` no later than the clock in which
-                    ``seq_gap_left`` is 1, which is tRFC - 2 clocks after
-                    ``seq_gap_start``, so the sequencer never has to take the
-                    bus back at the gap's end
+                    ``seq_gap_left`` is 1, so the sequencer never has to take
+                    the bus back at the gap's end
 a_cmd_owned         The tracker offers a command only while it owns the gap
 ==================  ==========================================================
 
-At tRFC 4 and below the tracker hands the gap back one clock after it has
-ended, which a bounded check of the same wrapper finds 4 clocks after
-reset, so the proof starts at tRFC 5. The sequencer has then already taken
-the bus back at the gap's end.
+The tracker's hand-back is registered, so it needs a gap with at least two
+clocks left at ``seq_gap_start``. The sequencer grants no shorter gap
+(``a_start_room``), which leaves the proof without a bound on tRFC. Without
+that rule the proof fails in the first clock after reset, on a gap of tRFC 2.
+
+4.2.8 Refresh gap rules
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules between the sequencer and the tracker are written once, in
+``pk_seq_gap_rules.sv``. The tracker's wrapper instantiates them as
+assumptions and the sequencer's wrapper as assertions. The sequencer's
+wrapper holds the whole unit with its command path, and every input is free,
+the settings and ``dft_gap_done`` included. The tracker owns the gap while
+``seq_owner`` names it. The rules are listed in the table below.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_reset             In reset no gap is open, starting, owned or aborted
+a_flag              ``seq_gap_active`` is high exactly while ``seq_gap_left``
+                    is not 0
+a_own_gap           The tracker owns the bus only inside a gap
+a_abort             ``seq_abort`` never comes while the tracker owns the gap
+a_own_rise          Ownership begins only with ``seq_gap_start``
+a_start_count       An owned gap starts with ``seq_gap_left`` at tRFC - 1,
+                    from the tRFC of the REF's clock
+a_start_room        An owned gap starts with ``seq_gap_left`` at 2 or more
+a_count             While the tracker keeps the gap, ``seq_gap_left`` falls
+                    by one every clock
+a_done              After ``dft_gap_done`` the tracker owns no gap until the
+                    next ``seq_gap_start``
+==================  ==========================================================
+
+The bound checker ``pk_seq_gap_prop_sva.sv`` asserts the same rules on the
+sequencer in every top-level test.
 
 4.3 Results
 -----------
@@ -652,27 +694,30 @@ run proves every assertion of its wrapper together.
 ==========================  ============  ========  ========
 Run                         Kind          Result    Time (s)
 ==========================  ============  ========  ========
-pk_aln_gate.prove           PDR           Pass      102
-pk_aln_gate.cover           Cover         Pass      5
-pk_cod_wq.prove             PDR           Pass      11
-pk_cod_wq.cover             Cover         Pass      2
-pk_seq_cmd.prove            k-induction   Pass      16
+pk_aln_gate.prove           PDR           Pass      29
+pk_aln_gate.cover           Cover         Pass      3
+pk_cod_wq.prove             PDR           Pass      5
+pk_cod_wq.cover             Cover         Pass      1
+pk_seq_cmd.prove            k-induction   Pass      8
 pk_seq_cmd.cover            Cover         Pass      3
-pk_upd_ctl.prove            PDR           Pass      10
-pk_upd_ctl.progress         PDR           Pass      12
-pk_upd_ctl.cover            Cover         Pass      6
-pk_upd_ctl.progress_cover   Cover         Pass      3
-pk_upd_store.prove          k-induction   Pass      59
-pk_upd_store.cover          Cover         Pass      21
+pk_upd_ctl.prove            PDR           Pass      7
+pk_upd_ctl.progress         PDR           Pass      6
+pk_upd_ctl.cover            Cover         Pass      4
+pk_upd_ctl.progress_cover   Cover         Pass      2
+pk_upd_store.prove          k-induction   Pass      36
+pk_upd_store.cover          Cover         Pass      14
 pk_mon_win.prove            k-induction   Pass      4
-pk_mon_win.cover            Cover         Pass      2
-pk_dft_ctl.prove            PDR           Pass      8
-pk_dft_ctl.cover            Cover         Pass      5
+pk_mon_win.cover            Cover         Pass      1
+pk_dft_ctl.prove            PDR           Pass      4
+pk_dft_ctl.cover            Cover         Pass      3
+pk_seq_gap.prove            PDR           Pass      4
+pk_seq_gap.cover            Cover         Pass      3
 ==========================  ============  ========  ========
 
-All 16 runs pass in 137 seconds. The times were taken with other jobs on the
-machine and vary with its load, the gate line proof from 10 to over 170
-seconds. The store run spends about 25 seconds reading the full-size unit.
+All 18 runs pass in 69 seconds, with a load average of about 3 on the
+machine. The times vary with the load, the gate line proof from 10 to over
+170 seconds. The store run spends about 25 seconds reading the full-size
+unit.
 
 4.4 Fault Check
 ---------------
@@ -693,7 +738,7 @@ Fault                Edit                                          Clock  Failed
 ===================  ============================================  =====  ========================
 gate_late            Read depth one clock long                     4      a_frame_clock, a_frame_order, a_rd_pending
 gate_wcrc_late       Write CRC depth one clock long                3      a_frame_clock, a_frame_order
-gate_overtake        New read ignores the youngest read            7      a_rd_pending
+gate_overtake        New read ignores the youngest read            5      a_rd_pending
 gate_meet            New read may share the youngest read's slot   3      a_rd_pending
 gate_tag_swap        DATA and TRAIN tags swapped                   3      a_frame_order
 gate_no_collision    Collision flag never set                      11     a_collision
@@ -746,8 +791,8 @@ store_step_wins      Tracker step wins over an override            2      a_roll
 store_afe_live       AFE register ignores the probe                2      a_afe
 store_gate_probe     Gate output ignores the probe                 2      a_gate
 store_dead_lane      Dead lanes ask for an update                  3      a_track_diff
-store_ov_field       Override takes the wrong field                2      a_override
-store_step_source    Tracker step takes the wrong lane field       2      a_step
+store_ov_field       Override takes the wrong field                2      a_swap
+store_step_source    Tracker step takes the wrong lane field       2      a_swap
 store_live_drift     Live follows shadow without a swap            3      a_live_cause, a_step
 store_load_flag      Load flag misses a restore                    1      a_train_load
 store_gate_load      Gate load takes the restore value             2      a_gate_register
@@ -758,8 +803,16 @@ win_raw_events       Sum adds the events, not what the bucket      2      a_sum_
 win_bucket_order     Closed buckets shift the wrong way            3      a_bucket_done
 win_bucket_wraps     Bucket in progress wraps instead of           4      a_bucket_current
                      saturating
-dft_late_release     Gap end seen at 1 clock left instead of 5     11     a_release
-dft_cmd_unowned      Command offered without ownership             8      a_cmd_owned
+dft_late_release     Gap end seen at 1 clock left instead of 5     12     a_release
+dft_cmd_unowned      Command offered without ownership             7      a_cmd_owned
+seq_gap_skip         Gap count falls by two a clock                6      a_flag
+seq_gap_kept         Ownership kept after the hand-back            7      a_done
+seq_gap_empty        Gap granted at any tRFC                       6      a_own_gap, a_start_room
+seq_gap_no_abort     Ownership kept through a controller command   8      a_abort, a_count, a_own_gap
+seq_gap_reset        Gap active in reset                           0      a_reset
+seq_gap_unstarted    Gap start never pulsed                        6      a_done, a_own_rise
+seq_gap_long         Gap counted from tRFC - 2                     7      a_start_count
+seq_port_reset       DRAM port valid in reset                      1      a_delay_valid, a_port_reset
 ===================  ============================================  =====  ========================
 
 4.5 Simulation
@@ -778,10 +831,10 @@ a burst command issued in its own clock (fault ``ctl_swap_on_issue``) passes
 lanes busy from earlier traffic.
 
 The checkers of ``dv/formal`` are bound into every top-level build by the
-testbench makefile, with the port checker and the cover points of the test
-plan, so every run of ``make test`` checks the proved properties at full
-size. The command path checker has no unit testbench, so it runs only with
-the top-level tests. Under the simulator, seven top-level runs were made
+testbench makefile, with the port checker, the drift tracker's checker and
+the cover points of the test plan, so every run of ``make test`` checks the
+proved properties at full size. The command path and refresh gap checkers
+have no unit testbench, so they run only with the top-level tests. Under the simulator, seven top-level runs were made
 with all seven checkers bound (seed 1 of ``traffic``, ``update_cost``,
 ``rollback_once``, ``monitor_exact``, ``track_drift``, ``alarm_mid_update``
 and ``update_refresh``). Six passed and no checker assertion fired.
@@ -803,8 +856,16 @@ The proofs leave out the following:
 - Progress of a retrain or eye-scan window, whose end is the sequencer's
 - The monitor window above 4 buckets of 4 bits, which its bound checker
   covers in simulation at the full 16 buckets of 16 bits
-- Gaps of tRFC 4 and below, and the tracker's probe timing and lane
-  decisions inside a gap
+- The tracker's probe timing and lane decisions inside a gap
+- Settings that change after reset. The command path and update handshake
+  proofs hold CMD_DELAY, tREFI, SETTLE, RL, WL and TRACK.ENABLE from reset,
+  while software may write them at any time (Pathankot-PHY Slice Interface
+  Specification, section 9.9). A change is checked only by the bound checkers
+  in simulation, which also assert that each setting stays within the
+  register's range (``a_settings_range``).
+- The progress run's prompt controller, idle lanes and absent retrain and
+  eye-scan requests, which are the conditions of that claim and not the
+  behaviour of another unit
 
 The Pathankot-PHY Update Protocol, section 6, does not state the shadow after a
 swap and a tracker step of one clock. The proof takes the tracker step, as the
@@ -869,6 +930,13 @@ violation, no negative setup or hold slack at either corner, and its routed
 netlist proved equal. ``make pnr-report`` collects these figures into one
 table and fails on a missing report or section, or on a unit that does not
 pass.
+
+The routed netlist is proved against the RTL of the tree as it stands when
+the check runs, so a layout made before an edit to other units still counts.
+The report finds each unit's source files from its module hierarchy and
+includes, and fails a unit whose proof read a different text of them. It
+prints a digest of each unit's sources and says whether the layout was made
+from the same text.
 
 6 Coverage
 ==========
