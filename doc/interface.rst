@@ -493,6 +493,10 @@ rules (section 5.3). A gap that was open at the swap, or that was opened by a
 REF that broke the rules, neither verifies it nor ends its verify, and no
 tracking request is raised until the verifying gap has ended.
 
+The tracker uses the training FIFO only for its own write-phase probes. Its
+RDTR bursts in FIFO mode pop only entries that it has written, so none of them
+finds the FIFO empty.
+
 6 DRAM Command Port and DRAM Behaviour
 ======================================
 

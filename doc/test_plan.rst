@@ -478,55 +478,66 @@ the reads and writes lost, which must be zero.
 
 The tracking tests are listed in the table below.
 
-=================  ======  ================================================  =============
-Test               Seeds   Checks                                            Covers
-=================  ======  ================================================  =============
-track_drift        1, 2,   500,000 clocks of drift and traffic at CMD_DELAY  Target 2,
-                   3       4, RL 8 and WL 2. Every setting within 3 of its   case S4
-                           centre at every sample, no read or write lost,
-                           every read with an open eye correct, at least
-                           one swap, no PROTO bit, timeout, deadline, alarm
-                           or escalation.
-track_drift_max    1       As track_drift for 200,000 clocks at CMD_DELAY    Target 2
-                           8, RL 16, WL 8 and WCRCL 8
-train_latency      1       Training and 120,000 clocks of tracking at        Targets 1
-                           CMD_DELAY 1, RL 4, WL 4, WCRCL 1, at CMD_DELAY    and 2
-                           4, RL 4, WL 1, WCRCL 1 and at CMD_DELAY 8, RL
-                           16, WL 8, WCRCL 8, each from reset. Trained
-                           settings within 2 of the centre, all lanes
-                           passed, training within 400,000 clocks, then
-                           the checks of track_drift.
-track_restore      1       Training, then every lane's live settings, the    Restore
-                           eye edges and the gate read out, reset, edges
-                           written back, restore. Edges and live settings
-                           read back as written, data written before the
-                           reset reads back, then 150,000 clocks with the
-                           checks of track_drift.
-track_range        1       One lane's upper centre starts at code 108 and    Finding 6,
-                           another lane's lower centre at code 20, and       case S5
-                           both drift one code per 20,000 clocks past the
-                           ends of the DAC range. The limit flags of these
-                           two lanes and no other, the LIMIT interrupt and
-                           ``irq``, no threshold code on the ports crossing
-                           the middle of the range, every setting within 3
-                           of its centre while the centre lies within the
-                           range, data correct while the eye is open.
-track_wrap         1       Write eyes of every other DQ lane start 4 steps   Finding 1
-                           from a TX PI wrap and drift 11 steps across it,
-                           half down and half up. Each live write phase
-                           carries into the symbol delay, and the checks
-                           of track_drift hold.
-track_gap_step     1       Shadow overrides written at clocks 0 to tRFC - 2  Finding 5
-                           of refresh gaps. No tracking request rises in a
-                           gap, and each override is requested after its
-                           gap ends and before the next REF.
-track_rl16         1       RL 16 and tRFC 160. The controller's first burst  Findings 9
-                           after each of 30 REF is a RD, and after 30 more   and 12
-                           a WR, issued at exactly tRFC. The AFE codes its
-                           samples or words meet are the settings before
-                           the REF or the live ones after it, never a
-                           probe, in gaps where those lanes were probed.
-=================  ======  ================================================  =============
+===================  ======  ================================================  =============
+Test                 Seeds   Checks                                            Covers
+===================  ======  ================================================  =============
+track_drift          1, 2,   500,000 clocks of drift and traffic at CMD_DELAY  Target 2,
+                     3       4, RL 8 and WL 2. Every setting within 3 of its   case S4
+                             centre at every sample, no read or write lost,
+                             every read with an open eye correct, at least
+                             one swap, no PROTO bit, timeout, deadline, alarm
+                             or escalation.
+track_drift_max      1       As track_drift for 200,000 clocks at CMD_DELAY    Target 2
+                             8, RL 16, WL 8 and WCRCL 8
+train_latency        1       Training and 120,000 clocks of tracking at        Targets 1
+                             CMD_DELAY 1, RL 4, WL 4, WCRCL 1, at CMD_DELAY    and 2
+                             4, RL 4, WL 1, WCRCL 1 and at CMD_DELAY 8, RL
+                             16, WL 8, WCRCL 8, each from reset. Trained
+                             settings within 2 of the centre, all lanes
+                             passed, training within 400,000 clocks, then
+                             the checks of track_drift.
+track_restore        1       Training, then every lane's live settings, the    Restore
+                             eye edges and the gate read out, reset, edges
+                             written back, restore. Edges and live settings
+                             read back as written, data written before the
+                             reset reads back, then 150,000 clocks with the
+                             checks of track_drift.
+track_range          1       One lane's upper centre starts at code 108 and    Finding 6,
+                             another lane's lower centre at code 20, and       case S5
+                             both drift one code per 20,000 clocks past the
+                             ends of the DAC range. The limit flags of these
+                             two lanes and no other, the LIMIT interrupt and
+                             ``irq``, no threshold code on the ports crossing
+                             the middle of the range, every setting within 3
+                             of its centre while the centre lies within the
+                             range, data correct while the eye is open.
+track_wrap           1       Write eyes of every other DQ lane start 4 steps   Finding 1
+                             from a TX PI wrap and drift 11 steps across it,
+                             half down and half up. Each live write phase
+                             carries into the symbol delay, and the checks
+                             of track_drift hold.
+track_gap_step       1       Shadow overrides written at clocks 0 to tRFC - 2  Finding 5
+                             of refresh gaps. No tracking request rises in a
+                             gap, and each override is requested after its
+                             gap ends and before the next REF.
+track_rl16           1       RL 16 and tRFC 160. The controller's first burst  Findings 9
+                             after each of 30 REF is a RD, and after 30 more   and 12
+                             a WR, issued at exactly tRFC. The AFE codes its
+                             samples or words meet are the settings before
+                             the REF or the live ones after it, never a
+                             probe, in gaps where those lanes were probed.
+rollback_read_phase  1       A read phase outside the eye swapped in alone by  Section 5.3
+                             an override, once late and once early. The
+                             first refresh gap after the swap rolls the lane
+                             back to its previous code.
+reset_after_swap     1       Reset and restore, once with no swap pending and  Section 5.3
+                             once right after an unverified swap. The first
+                             two gaps after each restore are of one kind and
+                             their first tracker burst meets a probe point.
+tracker_fifo         1       60,000 clocks of tracking under traffic. No RDTR  Section 5.7
+                             of the tracker finds the training FIFO empty,
+                             and the tracker writes training bursts.
+===================  ======  ================================================  =============
 
 The port checker adds one assertion for these tests. In a refresh gap while
 ``dfi_init_complete`` is high and no retrain or eye scan is requested, a

@@ -222,6 +222,7 @@ void Dram::start_read(int64_t clock, int op, uint32_t addr) {
       pattern_symbols(lane, own[lane], aggressor, record.symbols[lane]);
     if (fifo_mode()) {
       if (fifo_.empty()) {
+        ++fifo_empty_pops_;
         for (int lane = 0; lane < kDqLanes; ++lane) record.symbols[lane].fill(kSymZero);
       } else {
         for (int lane = 0; lane < kDqLanes; ++lane) record.symbols[lane] = fifo_.front()[lane];

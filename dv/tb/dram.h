@@ -153,6 +153,7 @@ class Dram {
   bool refreshing(int64_t clock) const { return clock < refresh_end_; }
   uint64_t write_illegal_pairs() const { return write_illegal_pairs_; }
   uint64_t fifo_drops() const { return fifo_drops_; }
+  uint64_t fifo_empty_pops() const { return fifo_empty_pops_; }
 
   std::function<void(const DramEvent&)> on_error;
   std::function<void(const DramReadRecord&)> on_read;
@@ -190,6 +191,7 @@ class Dram {
   bool interval_flagged_ = false;
   uint64_t write_illegal_pairs_ = 0;
   uint64_t fifo_drops_ = 0;
+  uint64_t fifo_empty_pops_ = 0;
 };
 
 }  // namespace pk

@@ -388,12 +388,52 @@ int test_reset_after_swap(const TestArgs& args) {
   return b.h.errors();
 }
 
+// ============================================================================
+// tracker_fifo
+// ============================================================================
+// Tracking under traffic, in which every RDTR of the tracker in FIFO mode
+// must pop an entry that the tracker wrote. The DRAM model counts the pops
+// that find the training FIFO empty.
+int test_tracker_fifo(const TestArgs& args) {
+  const char* test = "tracker_fifo";
+  Bench       b(args);
+  if (!bring_up(b, test)) return b.h.errors();
+  Controller& ctrl      = b.h.ctrl();
+  ctrl.config().traffic = true;
+
+  uint64_t wrtr = 0, rdtr = 0;
+  b.h.add_monitor([&] {
+    Vpk_slice& top = b.h.dut();
+    if (!top.dram_cmd_valid) return;
+    if (top.dram_cmd_op == kOpWrtr) ++wrtr;
+    if (top.dram_cmd_op == kOpRdtr) ++rdtr;
+  });
+
+  const uint64_t empty_before = b.h.dram().fifo_empty_pops();
+  const int64_t  clocks       = 60000;
+  b.h.run(static_cast<uint64_t>(clocks));
+  const uint64_t empty = b.h.dram().fifo_empty_pops() - empty_before;
+
+  b.h.note("%s: %lld clocks of tracking, %llu WRTR, %llu RDTR, %llu RDTR on an empty FIFO", test,
+           static_cast<long long>(clocks), static_cast<unsigned long long>(wrtr),
+           static_cast<unsigned long long>(rdtr), static_cast<unsigned long long>(empty));
+  b.h.check(wrtr > 0, "%s: the tracker wrote no training burst in %lld clocks", test,
+            static_cast<long long>(clocks));
+  b.h.check(empty == 0, "%s: %llu RDTR found the training FIFO empty, expected none", test,
+            static_cast<unsigned long long>(empty));
+  uint32_t proto = b.apb().rd(PK_REG_PROTO);
+  b.h.check(proto == 0, "%s: PROTO 0x%x", test, proto);
+  b.h.finish();
+  return b.h.errors();
+}
+
 }  // namespace
 
 const std::vector<TestInfo>& mut_tests() {
   static const std::vector<TestInfo> list = {
       {"rollback_read_phase", test_rollback_read_phase, false},
       {"reset_after_swap", test_reset_after_swap, false},
+      {"tracker_fifo", test_tracker_fifo, false},
   };
   return list;
 }

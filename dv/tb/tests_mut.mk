@@ -3,4 +3,5 @@
 # ============================================================================
 DV_TESTS_MUT := \
   rollback_read_phase.1 \
-  reset_after_swap.1
+  reset_after_swap.1 \
+  tracker_fifo.1
