@@ -304,4 +304,12 @@ void Dram::finish_write(const PendingWrite& write) {
   if (on_write) on_write(record);
 }
 
+int Dram::count_commands(int op, int64_t from, int64_t to) const {
+  int count = 0;
+  for (const DramCommand& command : commands_) {
+    if (command.op == op && command.clock > from && command.clock <= to) ++count;
+  }
+  return count;
+}
+
 }  // namespace pk

@@ -149,6 +149,8 @@ class Dram {
   const std::vector<DramEvent>& errors() const { return errors_; }
   void clear_errors() { errors_.clear(); }
   const std::vector<DramCommand>& commands() const { return commands_; }
+  // Commands of one op in the DRAM clocks (from, to]
+  int count_commands(int op, int64_t from, int64_t to) const;
   std::vector<int64_t> refresh_clocks() const;
   bool refreshing(int64_t clock) const { return clock < refresh_end_; }
   uint64_t write_illegal_pairs() const { return write_illegal_pairs_; }

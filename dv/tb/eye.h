@@ -451,11 +451,7 @@ struct ScanOutcome {
 };
 
 inline int rdtr_between(Harness& h, int64_t from, int64_t to) {
-  int count = 0;
-  for (const DramCommand& command : h.dram().commands()) {
-    if (command.op == kOpRdtr && command.clock > from && command.clock <= to) ++count;
-  }
-  return count;
+  return h.dram().count_commands(kOpRdtr, from, to);
 }
 
 inline ScanOutcome run_scan(Harness& h, EyeWatch& watch, const ScanRequest& request,

@@ -40,12 +40,15 @@ int find_command(Harness& h, int op, int64_t from, int64_t to) {
   return -1;
 }
 
-int count_commands(Harness& h, int op, int64_t from, int64_t to) {
-  int count = 0;
-  for (const DramCommand& command : h.dram().commands()) {
-    if (command.op == op && command.clock > from && command.clock <= to) ++count;
-  }
-  return count;
+// Target 1 on the passed lanes, with the worst error of each kind printed
+void check_target(Harness& h, uint32_t pass, const char* test, const char* what) {
+  TrainedError error = h.trained_error(pass);
+  h.note("%s: %s, read phase %.2f, write phase %.2f, upper %.2f, lower %.2f", test, what,
+         error.worst[kReadPhase], error.worst[kWritePhase], error.worst[kUpperCode],
+         error.worst[kLowerCode]);
+  h.check(error.worst[kReadPhase] <= kTargetSteps && error.worst[kWritePhase] <= kTargetSteps &&
+              error.worst[kUpperCode] <= kTargetCodes && error.worst[kLowerCode] <= kTargetCodes,
+          "%s: %s off the centre by more than 2 steps or codes", test, what);
 }
 
 // DRAM clocks of the controller's REF, from the DFI inputs it drives
@@ -145,7 +148,7 @@ int test_eye_scan_command(const TestArgs& args) {
   // The RD on the DRAM port, then one whole scan after it
   int64_t end       = window.fall + h.timing().dfi_to_dram();
   int     rd        = find_command(h, kOpRd, window.grant, end);
-  int     rd_count  = count_commands(h, kOpRd, window.grant, end);
+  int     rd_count  = h.dram().count_commands(kOpRd, window.grant, end);
   int     before_rd = 0, after_rd = 0;
   if (rd >= 0) {
     int64_t at = h.dram().commands()[static_cast<size_t>(rd)].clock;
@@ -416,8 +419,8 @@ int test_update_deadline_write(const TestArgs& args) {
     // Commands of the window counted once they have left the delay line
     const EyeWatch::Window& window = watch.windows[index];
     h.run(kAck + 4);
-    int wr = count_commands(h, kOpWr, window.grant + delay - 1, window.fall + delay);
-    int rd = count_commands(h, kOpRd, window.rise + delay - 1, window.fall + delay);
+    int wr = h.dram().count_commands(kOpWr, window.grant + delay - 1, window.fall + delay);
+    int rd = h.dram().count_commands(kOpRd, window.rise + delay - 1, window.fall + delay);
     h.note("%s: deadline %d: request %lld, grant %lld, fall %lld, %d WR and %d RD in the window",
            test, deadline, static_cast<long long>(window.rise),
            static_cast<long long>(window.grant), static_cast<long long>(window.fall), wr, rd);
@@ -901,8 +904,8 @@ int test_train_all_dead(const TestArgs& args) {
   }
   if (after >= 0) {
     h.note("%s: %d RDTR and %d WRTR on the DRAM port after step 3 ended", test,
-           count_commands(h, kOpRdtr, after, static_cast<int64_t>(h.now())),
-           count_commands(h, kOpWrtr, after, static_cast<int64_t>(h.now())));
+           h.dram().count_commands(kOpRdtr, after, static_cast<int64_t>(h.now())),
+           h.dram().count_commands(kOpWrtr, after, static_cast<int64_t>(h.now())));
   }
   h.finish();
   return h.errors();
@@ -1077,14 +1080,7 @@ int test_retrain_in_gap(const TestArgs& args) {
           proto);
   h.check(state == 0, "%s: STATUS.RETRAIN %u after the retrain", test, state);
   h.check(pass == kAllLanes, "%s: LANE_PASS 0x%05x after the retrain", test, pass);
-  TrainedError error = h.trained_error(pass);
-  h.note("%s: retrained settings from the centre, read phase %.2f, write phase %.2f, upper %.2f, "
-         "lower %.2f",
-         test, error.worst[kReadPhase], error.worst[kWritePhase], error.worst[kUpperCode],
-         error.worst[kLowerCode]);
-  h.check(error.worst[kReadPhase] <= kTargetSteps && error.worst[kWritePhase] <= kTargetSteps &&
-              error.worst[kUpperCode] <= kTargetCodes && error.worst[kLowerCode] <= kTargetCodes,
-          "%s: retrained settings off the centre by more than 2 steps or codes", test);
+  check_target(h, pass, test, "retrained settings");
   h.finish();
   return h.errors();
 }
@@ -1256,13 +1252,7 @@ int test_cmd_in_init_step(const TestArgs& args) {
           h.dram().wl(), h.dram().wcrcl(), t.rl, t.wl, t.wcrcl);
   uint32_t pass = apb.rd(PK_REG_LANE_PASS);
   h.check(pass == kAllLanes, "%s: LANE_PASS 0x%05x after training", test, pass);
-  TrainedError error = h.trained_error(pass);
-  h.note("%s: training error, read phase %.2f, write phase %.2f, upper %.2f, lower %.2f", test,
-         error.worst[kReadPhase], error.worst[kWritePhase], error.worst[kUpperCode],
-         error.worst[kLowerCode]);
-  h.check(error.worst[kReadPhase] <= kTargetSteps && error.worst[kWritePhase] <= kTargetSteps &&
-              error.worst[kUpperCode] <= kTargetCodes && error.worst[kLowerCode] <= kTargetCodes,
-          "%s: trained settings off the centre by more than 2 steps or codes", test);
+  check_target(h, pass, test, "trained settings");
   h.finish();
   return h.errors();
 }
@@ -1365,7 +1355,7 @@ int test_cmd_in_tracker_gap(const TestArgs& args) {
   int64_t  ref    = h.dram().refresh_clocks().back() - delay;
   int64_t  probe  = static_cast<int64_t>(h.now());
   uint32_t kSeed  = (static_cast<uint32_t>(kMrAggSeed) << 16) | 0x3C3Cu;
-  size_t   before = static_cast<size_t>(count_commands(h, kOpMrw, 0, INT64_MAX));
+  size_t   before = static_cast<size_t>(h.dram().count_commands(kOpMrw, 0, INT64_MAX));
   ctrl.raw_command(kOpMrw, kSeed);
   h.tick();
   int64_t issued = static_cast<int64_t>(h.now()) - 1;
@@ -1373,7 +1363,7 @@ int test_cmd_in_tracker_gap(const TestArgs& args) {
   // The rest of the gap, then the settings
   h.run_until([&] { return !gap_open(); }, static_cast<uint64_t>(trfc + 10));
   h.run(20);
-  size_t   after  = static_cast<size_t>(count_commands(h, kOpMrw, 0, INT64_MAX));
+  size_t   after  = static_cast<size_t>(h.dram().count_commands(kOpMrw, 0, INT64_MAX));
   uint32_t proto  = apb.rd(PK_REG_PROTO);
   uint32_t irq    = apb.rd(PK_REG_IRQ_STATUS);
   h.note("%s: controller REF at %lld, probe seen at %lld, MRW driven at %lld, PROTO 0x%x, "

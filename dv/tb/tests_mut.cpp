@@ -401,22 +401,16 @@ int test_tracker_fifo(const TestArgs& args) {
   Controller& ctrl      = b.h.ctrl();
   ctrl.config().traffic = true;
 
-  uint64_t wrtr = 0, rdtr = 0;
-  b.h.add_monitor([&] {
-    Vpk_slice& top = b.h.dut();
-    if (!top.dram_cmd_valid) return;
-    if (top.dram_cmd_op == kOpWrtr) ++wrtr;
-    if (top.dram_cmd_op == kOpRdtr) ++rdtr;
-  });
-
   const uint64_t empty_before = b.h.dram().fifo_empty_pops();
+  const int64_t  start        = b.now();
   const int64_t  clocks       = 60000;
   b.h.run(static_cast<uint64_t>(clocks));
   const uint64_t empty = b.h.dram().fifo_empty_pops() - empty_before;
+  const int      wrtr  = b.h.dram().count_commands(kOpWrtr, start, b.now());
+  const int      rdtr  = b.h.dram().count_commands(kOpRdtr, start, b.now());
 
-  b.h.note("%s: %lld clocks of tracking, %llu WRTR, %llu RDTR, %llu RDTR on an empty FIFO", test,
-           static_cast<long long>(clocks), static_cast<unsigned long long>(wrtr),
-           static_cast<unsigned long long>(rdtr), static_cast<unsigned long long>(empty));
+  b.h.note("%s: %lld clocks of tracking, %d WRTR, %d RDTR, %llu RDTR on an empty FIFO", test,
+           static_cast<long long>(clocks), wrtr, rdtr, static_cast<unsigned long long>(empty));
   b.h.check(wrtr > 0, "%s: the tracker wrote no training burst in %lld clocks", test,
             static_cast<long long>(clocks));
   b.h.check(empty == 0, "%s: %llu RDTR found the training FIFO empty, expected none", test,
