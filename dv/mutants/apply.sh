@@ -34,9 +34,9 @@ no_verdict() {
 # ----------------------------------------------------------------------------
 # Row
 # ----------------------------------------------------------------------------
-row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-[ -n "$row" ] || { echo "apply.sh: no row $id in $table" >&2; exit 2; }
-IFS=$'\t' read -r _ _ file line old new test <<< "$row"
+# shellcheck source=dv/mutants/fault.sh
+. dv/mutants/fault.sh
+fault_row apply.sh
 [ -n "$test" ] || { echo "apply.sh: row $id names no test" >&2; exit 2; }
 
 # ----------------------------------------------------------------------------
@@ -48,17 +48,7 @@ rm -rf "$work"
 mkdir -p "$work"
 cp -R rtl "$work/rtl"
 target=$work/$file
-
-current=$(sed -n "${line}p" "$target" | sed -e 's/^ *//' -e 's/ *$//')
-[ "$current" = "$old" ] || no_verdict "line $file:$line no longer reads as the table's old text"
-
-indent=$(sed -n "${line}p" "$target" | sed -e 's/[^ ].*//')
-awk -v line="$line" -v text="$indent$new" 'NR == line { print text; next } { print }' \
-  "$target" > "$target.new"
-mv "$target.new" "$target"
-if cmp -s "$file" "$target"; then
-  no_verdict "the fault leaves $file unchanged"
-fi
+fault_apply "$target"
 
 # ----------------------------------------------------------------------------
 # Unit testbench

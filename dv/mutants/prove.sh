@@ -30,9 +30,9 @@ for tool in yosys sby yosys-abc; do
   command -v "$tool" >/dev/null || no_verdict "$tool is not on PATH"
 done
 
-row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-[ -n "$row" ] || { echo "prove.sh: no row $id in $table" >&2; exit 2; }
-IFS=$'\t' read -r _ _ file line old new test <<< "$row"
+# shellcheck source=dv/mutants/fault.sh
+. dv/mutants/fault.sh
+fault_row prove.sh
 
 # ----------------------------------------------------------------------------
 # Original and mutated copies
@@ -42,16 +42,7 @@ rm -rf "$work"
 mkdir -p "$work"
 cp -R rtl "$work/gold"
 cp -R rtl "$work/gate"
-target=$work/gate/${file#rtl/}
-
-current=$(sed -n "${line}p" "$target" | sed -e 's/^ *//' -e 's/ *$//')
-[ "$current" = "$old" ] || no_verdict "line $file:$line no longer reads as the table's old text"
-
-indent=$(sed -n "${line}p" "$target" | sed -e 's/[^ ].*//')
-awk -v line="$line" -v text="$indent$new" 'NR == line { print text; next } { print }' \
-  "$target" > "$target.new"
-mv "$target.new" "$target"
-cmp -s "$file" "$target" && no_verdict "the fault leaves $file unchanged"
+fault_apply "$work/gate/${file#rtl/}"
 
 module=${2:-}
 if [ -z "$module" ] && [ "${test#proof:}" != "$test" ]; then
