@@ -288,11 +288,28 @@ these cases:
 - from a REF issued by the controller until tRFC clocks after it, the refresh
   gap, which the drift tracker uses.
 
-When the slice owns the bus for longer than tREFI it issues REF itself, no more
-than tREFI clocks after the previous REF on the DRAM port from any source.
-``dfi_init_complete`` rises, and an acknowledged retrain or eye-scan request is
-dropped, only once tRFC has elapsed since the last REF that the slice issued,
-so the controller's first command never meets a refresh it cannot see.
+While the slice owns the bus for initial training, a restore, a retrain or an
+eye scan, it issues REF itself, so that REFs on the DRAM port from any source
+are no more than tREFI clocks apart and never less than tRFC clocks apart. For
+a retrain or an eye scan this holds from the grant. With tREFI below tRFC the
+slice's own REFs are tRFC clocks apart.
+
+The slice hands the bus back, by raising ``dfi_init_complete`` or by dropping
+an acknowledged retrain or eye-scan request, only once tRFC has elapsed since
+the last REF that it issued, so the controller's first command never meets a
+refresh it cannot see. It also leaves the controller time for the next REF.
+The request falls only in a clock in which the next REF is due no sooner than
+ACK_LATENCY + 4 clocks later, and ``dfi_init_complete`` rises only when it is
+due no sooner than 4 clocks later. A controller that issues a REF with its
+first command after the hand-back therefore keeps the spacing within tREFI.
+With tREFI below tRFC + ACK_LATENCY + 4 (tRFC + 4 for ``dfi_init_complete``)
+no clock meets both rules. The slice then hands the bus back as soon as tRFC
+has elapsed since its last REF, and the spacing across the hand-back can reach
+tRFC + ACK_LATENCY + 4 clocks.
+
+The slice issues no REF in a tracking window, which blocks traffic for at most
+32 clocks (section 5.3). A controller that needs a REF within that time issues
+it before its grant.
 
 5 PHY-Update Handshake
 ======================
@@ -384,7 +401,9 @@ written after ``dfi_init_complete``, makes the slice request a retrain. A
 tracking window in progress is finished first and a pending tracking request is
 withdrawn, with no backoff, so the retrain request rises within 1,024 clocks of
 the alarm crossing. After the grant the sequencer trains from RESTART_STEP and
-drops the request when done (section 4.5). A retrain request that itself times
+drops the request when done (section 4.5). At the grant the drift tracker
+drops every step that it holds and has not yet posted, so no step measured
+before the retrain is posted after it. A retrain request that itself times
 out is requested again after the quiet interval and BACKOFF. After RETRAIN_LIMIT
 retrains with no clear interval of one monitor window between them, escalation
 stops and the ESCALATION interrupt is raised.
