@@ -781,12 +781,13 @@ module pk_reg #(
     endcase
   end
 
-  // Lane reads take the fields of the addressed lane in the setup phase,
-  // with no offset decode on that path, and pick the field from a
+  // Lane reads take the words of the addressed lane in the setup phase,
+  // with no offset decode on that path, and pick the word from a
   // registered one-hot in the access phase. No lane input then reaches
   // prdata in the same clock, and the wide lane decode of paddr meets only
   // one AND-OR level before its flops.
   localparam integer LANE_FIELDS = 15;
+  localparam integer LANE_W = LANE_FIELDS * 32;
 
   localparam [LANE_FIELDS*6-1:0] FIELD_OFFSET = {
     L_WINDOW,
@@ -806,6 +807,35 @@ module pk_reg #(
     L_LIVE_RX
   };
 
+  // Bits of each lane word that hold a field
+  localparam [31:0] M_LN_RX = 32'h7F7F_1FFF;
+  localparam [31:0] M_LN_TX = 32'h0000_03FF;
+  localparam [31:0] M_LN_EDGE_RX = 32'h1FFF_1FFF;
+  localparam [31:0] M_LN_EDGE_THR = 32'h7F7F_7F7F;
+  localparam [31:0] M_LN_EDGE_TX = 32'h03FF_03FF;
+  localparam [31:0] M_LN_OFFSET = 32'h0000_7F7F;
+  localparam [31:0] M_LN_STAT = 32'h0000_07F3;
+  localparam [31:0] M_LN_ILLEGAL = 32'hFFFF_FFFF;
+  localparam [31:0] M_LN_WINDOW = 32'h0000_FFFF;
+
+  localparam [LANE_W-1:0] FIELD_MASK = {
+    M_LN_WINDOW,
+    M_LN_ILLEGAL,
+    M_LN_STAT,
+    M_LN_OFFSET,
+    M_LN_EDGE_TX,
+    M_LN_EDGE_THR,
+    M_LN_EDGE_RX,
+    M_LN_TX,
+    M_LN_RX,
+    M_LN_TX,
+    M_LN_RX,
+    M_LN_TX,
+    M_LN_RX,
+    M_LN_TX,
+    M_LN_RX
+  };
+
   wire [LANE_FIELDS-1:0] rd_field;
   wire [        RXL-1:0] lane_hit;
   reg  [LANE_FIELDS-1:0] rd_field_q;
@@ -821,222 +851,117 @@ module pk_reg #(
     end
   endgenerate
 
-  // Fields of the addressed lane, AND-OR selected
-  reg [12:0] sel_live_rxph, sel_shadow_rxph, sel_prev_rxph, sel_edge_rx_lo, sel_edge_rx_hi;
-  reg [6:0] sel_live_thu, sel_shadow_thu, sel_prev_thu, sel_off_up;
-  reg [6:0] sel_live_thl, sel_shadow_thl, sel_prev_thl, sel_off_lo;
-  reg [6:0] sel_edge_up_lo, sel_edge_up_hi, sel_edge_lo_lo, sel_edge_lo_hi;
-  reg [6:0] sel_rs_thu, sel_rs_thl;
-  reg [12:0] sel_rs_rxph;
-  reg [9:0] sel_live_txph, sel_shadow_txph, sel_prev_txph, sel_edge_tx_lo, sel_edge_tx_hi;
-  reg [ 9:0] sel_rs_txph;
-  reg [31:0] sel_illegal;
-  reg [15:0] sel_window;
-  reg [ 3:0] sel_fail_step;
-  reg sel_pass, sel_dead, sel_clamp, sel_limit, sel_alarm;
-  integer li;
+  // Read phase and thresholds of one lane
+  function [31:0] rx_word;
+    input [12:0] rxph;
+    input [6:0] thu;
+    input [6:0] thl;
+    rx_word = {1'b0, thl, 1'b0, thu, 3'd0, rxph};
+  endfunction
+
+  // The EDC lanes read their transmit words as zero
+  localparam integer TX_PAD = (RXL - DQL) * 10;
+
+  wire [    RXL*10-1:0] ln_live_txph = {{TX_PAD{1'b0}}, upd_live_txph};
+  wire [    RXL*10-1:0] ln_shadow_txph = {{TX_PAD{1'b0}}, upd_shadow_txph};
+  wire [    RXL*10-1:0] ln_prev_txph = {{TX_PAD{1'b0}}, upd_prev_txph};
+  wire [    RXL*10-1:0] ln_rs_txph = {{TX_PAD{1'b0}}, reg_rs_txph};
+  wire [    RXL*10-1:0] ln_edge_tx_lo = {{TX_PAD{1'b0}}, tim_edge_tx_lo};
+  wire [    RXL*10-1:0] ln_edge_tx_hi = {{TX_PAD{1'b0}}, tim_edge_tx_hi};
+
+  // Words of every lane, in the order of FIELD_OFFSET
+  wire [RXL*LANE_W-1:0] lane_words;
+
+  generate
+    for (gl = 0; gl < RXL; gl = gl + 1) begin : g_lane_words
+      assign lane_words[gl*LANE_W+:LANE_W] = {
+        {16'd0, mon_win_lane[gl*16+:16]},
+        mon_ill_total[gl*32+:32],
+        {
+          21'd0,
+          mon_alarm[gl],
+          dft_limit[gl],
+          dft_clamp[gl],
+          seq_fail_step[gl*4+:4],
+          2'd0,
+          seq_lane_dead[gl],
+          seq_lane_pass[gl]
+        },
+        {17'd0, thr_off_lo[gl*7+:7], 1'b0, thr_off_up[gl*7+:7]},
+        {6'd0, ln_edge_tx_hi[gl*10+:10], 6'd0, ln_edge_tx_lo[gl*10+:10]},
+        {
+          1'b0,
+          thr_edge_lo_hi[gl*7+:7],
+          1'b0,
+          thr_edge_lo_lo[gl*7+:7],
+          1'b0,
+          thr_edge_up_hi[gl*7+:7],
+          1'b0,
+          thr_edge_up_lo[gl*7+:7]
+        },
+        {3'd0, tim_edge_rx_hi[gl*13+:13], 3'd0, tim_edge_rx_lo[gl*13+:13]},
+        {22'd0, ln_rs_txph[gl*10+:10]},
+        rx_word(reg_rs_rxph[gl*13+:13], reg_rs_thu[gl*7+:7], reg_rs_thl[gl*7+:7]),
+        {22'd0, ln_prev_txph[gl*10+:10]},
+        rx_word(upd_prev_rxph[gl*13+:13], upd_prev_thu[gl*7+:7], upd_prev_thl[gl*7+:7]),
+        {22'd0, ln_shadow_txph[gl*10+:10]},
+        rx_word(upd_shadow_rxph[gl*13+:13], upd_shadow_thu[gl*7+:7], upd_shadow_thl[gl*7+:7]),
+        {22'd0, ln_live_txph[gl*10+:10]},
+        rx_word(upd_live_rxph[gl*13+:13], upd_live_thu[gl*7+:7], upd_live_thl[gl*7+:7])
+      };
+    end
+  endgenerate
+
+  // Words of the addressed lane, AND-OR selected
+  reg     [LANE_W-1:0] ln_words;
+  integer              li;
 
   always @(*) begin
-    sel_live_rxph   = 13'd0;
-    sel_shadow_rxph = 13'd0;
-    sel_prev_rxph   = 13'd0;
-    sel_edge_rx_lo  = 13'd0;
-    sel_edge_rx_hi  = 13'd0;
-    sel_rs_rxph     = 13'd0;
-    sel_live_thu    = 7'd0;
-    sel_shadow_thu  = 7'd0;
-    sel_prev_thu    = 7'd0;
-    sel_off_up      = 7'd0;
-    sel_live_thl    = 7'd0;
-    sel_shadow_thl  = 7'd0;
-    sel_prev_thl    = 7'd0;
-    sel_off_lo      = 7'd0;
-    sel_edge_up_lo  = 7'd0;
-    sel_edge_up_hi  = 7'd0;
-    sel_edge_lo_lo  = 7'd0;
-    sel_edge_lo_hi  = 7'd0;
-    sel_rs_thu      = 7'd0;
-    sel_rs_thl      = 7'd0;
-    sel_live_txph   = 10'd0;
-    sel_shadow_txph = 10'd0;
-    sel_prev_txph   = 10'd0;
-    sel_edge_tx_lo  = 10'd0;
-    sel_edge_tx_hi  = 10'd0;
-    sel_rs_txph     = 10'd0;
-    sel_illegal     = 32'd0;
-    sel_window      = 16'd0;
-    sel_fail_step   = 4'd0;
-    sel_pass        = 1'b0;
-    sel_dead        = 1'b0;
-    sel_clamp       = 1'b0;
-    sel_limit       = 1'b0;
-    sel_alarm       = 1'b0;
+    ln_words = {LANE_W{1'b0}};
     for (li = 0; li < RXL; li = li + 1) begin
-      sel_live_rxph   = sel_live_rxph | ({13{lane_hit[li]}} & upd_live_rxph[li*13+:13]);
-      sel_shadow_rxph = sel_shadow_rxph | ({13{lane_hit[li]}} & upd_shadow_rxph[li*13+:13]);
-      sel_prev_rxph   = sel_prev_rxph | ({13{lane_hit[li]}} & upd_prev_rxph[li*13+:13]);
-      sel_edge_rx_lo  = sel_edge_rx_lo | ({13{lane_hit[li]}} & tim_edge_rx_lo[li*13+:13]);
-      sel_edge_rx_hi  = sel_edge_rx_hi | ({13{lane_hit[li]}} & tim_edge_rx_hi[li*13+:13]);
-      sel_rs_rxph     = sel_rs_rxph | ({13{lane_hit[li]}} & rs_rxph_q[li]);
-      sel_live_thu    = sel_live_thu | ({7{lane_hit[li]}} & upd_live_thu[li*7+:7]);
-      sel_shadow_thu  = sel_shadow_thu | ({7{lane_hit[li]}} & upd_shadow_thu[li*7+:7]);
-      sel_prev_thu    = sel_prev_thu | ({7{lane_hit[li]}} & upd_prev_thu[li*7+:7]);
-      sel_off_up      = sel_off_up | ({7{lane_hit[li]}} & thr_off_up[li*7+:7]);
-      sel_live_thl    = sel_live_thl | ({7{lane_hit[li]}} & upd_live_thl[li*7+:7]);
-      sel_shadow_thl  = sel_shadow_thl | ({7{lane_hit[li]}} & upd_shadow_thl[li*7+:7]);
-      sel_prev_thl    = sel_prev_thl | ({7{lane_hit[li]}} & upd_prev_thl[li*7+:7]);
-      sel_off_lo      = sel_off_lo | ({7{lane_hit[li]}} & thr_off_lo[li*7+:7]);
-      sel_edge_up_lo  = sel_edge_up_lo | ({7{lane_hit[li]}} & thr_edge_up_lo[li*7+:7]);
-      sel_edge_up_hi  = sel_edge_up_hi | ({7{lane_hit[li]}} & thr_edge_up_hi[li*7+:7]);
-      sel_edge_lo_lo  = sel_edge_lo_lo | ({7{lane_hit[li]}} & thr_edge_lo_lo[li*7+:7]);
-      sel_edge_lo_hi  = sel_edge_lo_hi | ({7{lane_hit[li]}} & thr_edge_lo_hi[li*7+:7]);
-      sel_rs_thu      = sel_rs_thu | ({7{lane_hit[li]}} & rs_thu_q[li]);
-      sel_rs_thl      = sel_rs_thl | ({7{lane_hit[li]}} & rs_thl_q[li]);
-      sel_illegal     = sel_illegal | ({32{lane_hit[li]}} & mon_ill_total[li*32+:32]);
-      sel_window      = sel_window | ({16{lane_hit[li]}} & mon_win_lane[li*16+:16]);
-      sel_fail_step   = sel_fail_step | ({4{lane_hit[li]}} & seq_fail_step[li*4+:4]);
-      sel_pass        = sel_pass | (lane_hit[li] & seq_lane_pass[li]);
-      sel_dead        = sel_dead | (lane_hit[li] & seq_lane_dead[li]);
-      sel_clamp       = sel_clamp | (lane_hit[li] & dft_clamp[li]);
-      sel_limit       = sel_limit | (lane_hit[li] & dft_limit[li]);
-      sel_alarm       = sel_alarm | (lane_hit[li] & mon_alarm[li]);
-    end
-    for (li = 0; li < DQL; li = li + 1) begin
-      sel_live_txph   = sel_live_txph | ({10{lane_hit[li]}} & upd_live_txph[li*10+:10]);
-      sel_shadow_txph = sel_shadow_txph | ({10{lane_hit[li]}} & upd_shadow_txph[li*10+:10]);
-      sel_prev_txph   = sel_prev_txph | ({10{lane_hit[li]}} & upd_prev_txph[li*10+:10]);
-      sel_edge_tx_lo  = sel_edge_tx_lo | ({10{lane_hit[li]}} & tim_edge_tx_lo[li*10+:10]);
-      sel_edge_tx_hi  = sel_edge_tx_hi | ({10{lane_hit[li]}} & tim_edge_tx_hi[li*10+:10]);
-      sel_rs_txph     = sel_rs_txph | ({10{lane_hit[li]}} & rs_txph_q[li]);
+      ln_words = ln_words | ({LANE_W{lane_hit[li]}} & lane_words[li*LANE_W+:LANE_W]);
     end
   end
 
-  // Setup-phase capture of the lane fields, packed by field
-  localparam integer LANE_BITS = 3 * (13 + 7 + 7 + 10) + (13 + 7 + 7 + 10) + (13 + 13) +
-                                 (4 * 7) + (10 + 10) + (7 + 7) + 32 + 16 + (4 + 5);
+  // Setup-phase capture. Only the bits that hold a field are flops.
+  wire [LANE_W-1:0] ln_words_q;
 
-  wire [LANE_BITS-1:0] ln_fields = {
-    sel_live_rxph,
-    sel_live_thu,
-    sel_live_thl,
-    sel_live_txph,
-    sel_shadow_rxph,
-    sel_shadow_thu,
-    sel_shadow_thl,
-    sel_shadow_txph,
-    sel_prev_rxph,
-    sel_prev_thu,
-    sel_prev_thl,
-    sel_prev_txph,
-    sel_rs_rxph,
-    sel_rs_thu,
-    sel_rs_thl,
-    sel_rs_txph,
-    sel_edge_rx_lo,
-    sel_edge_rx_hi,
-    sel_edge_up_lo,
-    sel_edge_up_hi,
-    sel_edge_lo_lo,
-    sel_edge_lo_hi,
-    sel_edge_tx_lo,
-    sel_edge_tx_hi,
-    sel_off_up,
-    sel_off_lo,
-    sel_illegal,
-    sel_window,
-    sel_fail_step,
-    sel_pass,
-    sel_dead,
-    sel_clamp,
-    sel_limit,
-    sel_alarm
-  };
+  generate
+    for (gb = 0; gb < LANE_W; gb = gb + 1) begin : g_ln_bit
+      if (FIELD_MASK[gb]) begin : g_flop
+        reg bit_q;
 
-  reg [LANE_BITS-1:0] ln_fields_q;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bit_q <= 1'b0;
+          end else if (setup_ph) begin
+            bit_q <= ln_words[gb];
+          end
+        end
+
+        assign ln_words_q[gb] = bit_q;
+      end else begin : g_zero
+        assign ln_words_q[gb] = 1'b0;
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ln_fields_q <= {LANE_BITS{1'b0}};
-      rd_field_q  <= {LANE_FIELDS{1'b0}};
+      rd_field_q <= {LANE_FIELDS{1'b0}};
     end else if (setup_ph) begin
-      ln_fields_q <= ln_fields;
-      rd_field_q  <= rd_field & {LANE_FIELDS{in_lanes}};
+      rd_field_q <= rd_field & {LANE_FIELDS{in_lanes}};
     end
   end
 
-  wire [12:0] q_live_rxph, q_shadow_rxph, q_prev_rxph, q_rs_rxph, q_edge_rx_lo, q_edge_rx_hi;
-  wire [6:0] q_live_thu, q_shadow_thu, q_prev_thu, q_rs_thu, q_off_up;
-  wire [6:0] q_live_thl, q_shadow_thl, q_prev_thl, q_rs_thl, q_off_lo;
-  wire [6:0] q_edge_up_lo, q_edge_up_hi, q_edge_lo_lo, q_edge_lo_hi;
-  wire [9:0] q_live_txph, q_shadow_txph, q_prev_txph, q_rs_txph, q_edge_tx_lo, q_edge_tx_hi;
-  wire [31:0] q_illegal;
-  wire [15:0] q_window;
-  wire [ 3:0] q_fail_step;
-  wire q_pass, q_dead, q_clamp, q_limit, q_alarm;
-
-  assign {
-    q_live_rxph,
-    q_live_thu,
-    q_live_thl,
-    q_live_txph,
-    q_shadow_rxph,
-    q_shadow_thu,
-    q_shadow_thl,
-    q_shadow_txph,
-    q_prev_rxph,
-    q_prev_thu,
-    q_prev_thl,
-    q_prev_txph,
-    q_rs_rxph,
-    q_rs_thu,
-    q_rs_thl,
-    q_rs_txph,
-    q_edge_rx_lo,
-    q_edge_rx_hi,
-    q_edge_up_lo,
-    q_edge_up_hi,
-    q_edge_lo_lo,
-    q_edge_lo_hi,
-    q_edge_tx_lo,
-    q_edge_tx_hi,
-    q_off_up,
-    q_off_lo,
-    q_illegal,
-    q_window,
-    q_fail_step,
-    q_pass,
-    q_dead,
-    q_clamp,
-    q_limit,
-    q_alarm
-  } = ln_fields_q;
-
-  // Access-phase field select, in the order of FIELD_OFFSET
-  wire [LANE_FIELDS*32-1:0] ln_words = {
-    {16'd0, q_window},
-    q_illegal,
-    {21'd0, q_alarm, q_limit, q_clamp, q_fail_step, 2'd0, q_dead, q_pass},
-    {17'd0, q_off_lo, 1'b0, q_off_up},
-    {6'd0, q_edge_tx_hi, 6'd0, q_edge_tx_lo},
-    {1'b0, q_edge_lo_hi, 1'b0, q_edge_lo_lo, 1'b0, q_edge_up_hi, 1'b0, q_edge_up_lo},
-    {3'd0, q_edge_rx_hi, 3'd0, q_edge_rx_lo},
-    {22'd0, q_rs_txph},
-    {1'b0, q_rs_thl, 1'b0, q_rs_thu, 3'd0, q_rs_rxph},
-    {22'd0, q_prev_txph},
-    {1'b0, q_prev_thl, 1'b0, q_prev_thu, 3'd0, q_prev_rxph},
-    {22'd0, q_shadow_txph},
-    {1'b0, q_shadow_thl, 1'b0, q_shadow_thu, 3'd0, q_shadow_rxph},
-    {22'd0, q_live_txph},
-    {1'b0, q_live_thl, 1'b0, q_live_thu, 3'd0, q_live_rxph}
-  };
-
-  reg [31:0] ln_rdata;
-  integer fi;
+  // Access-phase word select
+  reg     [31:0] ln_rdata;
+  integer        fi;
 
   always @(*) begin
     ln_rdata = 32'd0;
     for (fi = 0; fi < LANE_FIELDS; fi = fi + 1) begin
-      ln_rdata = ln_rdata | ({32{rd_field_q[fi]}} & ln_words[fi*32+:32]);
+      ln_rdata = ln_rdata | ({32{rd_field_q[fi]}} & ln_words_q[fi*32+:32]);
     end
   end
 
