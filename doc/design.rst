@@ -154,12 +154,12 @@ sections 4.3 and 6.
 
 ``upd_bus_own`` is high while a granted window gives the slice the bus.
 ``upd_retrain_go`` and ``upd_scan_go`` pulse at the grant of a retrain or an
-eye-scan request, and ``seq_retrain_done`` pulses when that job has finished
-and tRFC has elapsed since the slice's last REF. The sequencer issues its own
-REF from the clock after such a grant, before the job itself starts, and until
-the job has ended. ``mon_retrain_req`` is high while any alarm that may cause a
-retrain is raised, and ``mon_all_clear`` is high once no alarm has been raised
-for one full window.
+eye-scan request, and ``seq_retrain_done`` pulses in the clock after that job
+ends, which is timed against the slice's REFs (section 3.9). The sequencer
+issues its own REF from the clock after such a grant, before the job itself
+starts, and until the job has ended. ``mon_retrain_req`` is high while any
+alarm that may cause a retrain is raised, and ``mon_all_clear`` is high once
+no alarm has been raised for one full window.
 
 The update controller reports one-clock events on ``upd_evt`` and its retrain
 state on ``upd_retrain_state``, as the two tables below list.
@@ -448,3 +448,50 @@ eye-scan RAM data reaches ``prdata`` from an input in the same clock, and
 the value it held in the setup phase of the read. A SHADOW write reaches the
 settings store in its own access phase, so a read that follows it at once
 returns the new value.
+
+3.9 Training sequencer
+----------------------
+
+The sequencer runs one job at a time: initial training, a restore, a retrain
+or an eye scan. While a job owns the bus, and from the grant of a retrain or
+eye scan, it issues a REF at the head of the command path once tREFI and
+tRFC have both passed since the last REF from any source. With tREFI below
+tRFC its REFs are therefore tRFC apart. Both counts are compared with the
+live REFRESH fields. No REF is issued in a tracking window.
+
+A job ends in the clock *t* in which the hand-back rules are met.
+``seq_init_complete``, which drives ``dfi_init_complete``, rises in clock
+*t* + 1. ``seq_retrain_done`` pulses in *t* + 1 and the update controller
+drops the request in *t* + 2. Both rules are counted from the head clock of
+the last REF, which reaches the DRAM port CMD_DELAY clocks later, as a
+controller REF of the DFI clock before it does. The table below gives the
+conditions in clock *t*, where *s* is the count of clocks since the last REF
+from any source and *o* the count since the slice's own last REF.
+
+============  ============================================  ===================================
+Case          Retrain or eye scan                           Training or restore
+============  ============================================  ===================================
+Both rules    *o* >= tRFC - 2, *s* <= tREFI - ACK_LATENCY   *o* >= tRFC - 1, *s* <= tREFI - 5
+              - 6
+REF after t   *s* = tREFI - 1, tRFC of 1, REF in *t* + 1     None
+REF in t      *s* = tREFI, tRFC of 2 or less                *s* = tREFI, tRFC of 1
+Neither rule  *o* >= tRFC - 2, *s* <= tRFC + 1, or a REF    *o* >= tRFC - 1, *s* <= tRFC + 2,
+              due in *t* with tRFC of 2 or less             or a REF due in *t* with tRFC 1
+============  ============================================  ===================================
+
+The first three rows apply when a clock meets both rules, that is when
+tREFI is at least tRFC + ACK_LATENCY + 4 (tRFC + 4 for training and
+restore). The next REF is then due no sooner than ACK_LATENCY + 4 clocks
+after the request falls (4 after ``dfi_init_complete`` rises), and tRFC has
+passed since the slice's last REF. The second and third rows let a job end
+with a REF due. A tREFI near that bound with a tRFC of 1 or 2 needs them,
+because there the only clock that meets both rules follows a REF too closely
+for the job to end after it. The sequencer keeps the REF enabled for one
+clock after *t*, so that the REF is issued. Where no clock meets both rules,
+tRFC has passed and the last REF is no more than tRFC + 3 clocks back.
+
+The thresholds are registered in two stages from the REFRESH and PHYUPD
+fields, so that no add and compare follow each other in one clock. In the
+clock of a write to either register and in the next, the thresholds lag the
+write and no job ends. A REFRESH write in the clock after *t* can move a REF
+that the hand-back was timed against.

@@ -305,7 +305,9 @@ first command after the hand-back therefore keeps the spacing within tREFI.
 With tREFI below tRFC + ACK_LATENCY + 4 (tRFC + 4 for ``dfi_init_complete``)
 no clock meets both rules. The slice then hands the bus back as soon as tRFC
 has elapsed since its last REF, and the spacing across the hand-back can reach
-tRFC + ACK_LATENCY + 4 clocks.
+tRFC + ACK_LATENCY + 4 clocks. Where that is more than 2 x tREFI, no slice can
+keep the DRAM's own refresh need (section 6.2) across a hand-back, so such
+settings serve only to test the slice.
 
 The slice issues no REF in a tracking window, which blocks traffic for at most
 32 clocks (section 5.3). A controller that needs a REF within that time issues

@@ -25,6 +25,7 @@ module pk_seq (
     input wire [ 3:0] cfg_wcrcl,
     input wire [15:0] cfg_trefi,
     input wire [15:0] cfg_trfc,
+    input wire [ 3:0] cfg_ack_latency,
     input wire [ 8:1] cfg_step_en,
     input wire [ 3:0] cfg_restart_step,
     input wire [ 3:0] cfg_retries,
@@ -152,6 +153,7 @@ module pk_seq (
   reg                 retrain_pend_q;
   reg                 scan_pend_q;
   reg                 proto_own_q;
+  reg                 ref_tail_q;
 
   wire                job_active = job_q != JOB_NONE;
   assign seq_train_active = (job_q == JOB_TRAIN) || (job_q == JOB_RETRAIN) ||
@@ -184,8 +186,13 @@ module pk_seq (
   wire        slice_own = ctrl_own || job_active;
 
   // Slice REF from the grant of a retrain or scan, so the clocks before its
-  // job starts keep the tREFI spacing too
-  wire        ref_en = job_active || retrain_pend_q || scan_pend_q || upd_retrain_go || upd_scan_go;
+  // job starts keep the tREFI spacing too. It waits for tRFC after any REF,
+  // and ref_tail_q holds it on for a REF that a hand-back was timed against.
+  wire        ref_due;
+  wire        ref_trfc_done;
+  wire        ref_grant = retrain_pend_q || scan_pend_q || upd_retrain_go || upd_scan_go;
+  wire        ref_job = job_active || ref_grant || ref_tail_q;
+  wire        ref_en = ref_job && ref_due && ref_trfc_done;
 
   wire        ctrl_cmd;
   wire        ctrl_ref = ctrl_cmd && (dfi_cmd_op == PK_OP_REF);
@@ -272,47 +279,54 @@ module pk_seq (
   // ==========================================================================
   // Command path
   // ==========================================================================
-  wire        ref_due;
-  wire        own_ref_clear;
+  wire        hand_ok;
+  wire        hand_ref;
+  wire        init_ok;
+  wire        init_ref;
   wire        evt_rddata;
   wire        evt_wrdata;
 
   pk_seq_cmd u_cmd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .dfi_cmd_valid (dfi_cmd_valid),
-      .dfi_cmd_op    (dfi_cmd_op),
-      .dfi_cmd_addr  (dfi_cmd_addr),
-      .dfi_rddata_en (dfi_rddata_en),
-      .dfi_wrdata_en (dfi_wrdata_en),
-      .cfg_cmd_delay (cfg_cmd_delay),
-      .cfg_wl        (cfg_wl),
-      .cfg_trefi     (cfg_trefi),
-      .cfg_trfc      (cfg_trfc),
-      .slice_own     (slice_own),
-      .ref_en        (ref_en),
-      .pat_cmd_valid (pat_cmd_valid),
-      .pat_cmd_op    (pat_cmd_op),
-      .pat_cmd_addr  (pat_cmd_addr),
-      .pat_cmd_ready (pat_cmd_ready),
-      .mrw_valid     (mrw_valid),
-      .mrw_addr      (mrw_addr),
-      .mrw_ready     (mrw_ready),
-      .eng_valid     (eng_valid && eng_live),
-      .eng_op        (eng_op),
-      .eng_addr      (eng_addr),
-      .eng_ready     (eng_ready),
-      .iss_valid     (seq_iss_valid),
-      .iss_op        (seq_iss_op),
-      .ctrl_cmd      (ctrl_cmd),
-      .dram_cmd_valid(dram_cmd_valid),
-      .dram_cmd_op   (dram_cmd_op),
-      .dram_cmd_addr (dram_cmd_addr),
-      .txpat_req     (seq_txpat_req),
-      .ref_due       (ref_due),
-      .own_ref_clear (own_ref_clear),
-      .evt_rddata    (evt_rddata),
-      .evt_wrdata    (evt_wrdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dfi_cmd_valid  (dfi_cmd_valid),
+      .dfi_cmd_op     (dfi_cmd_op),
+      .dfi_cmd_addr   (dfi_cmd_addr),
+      .dfi_rddata_en  (dfi_rddata_en),
+      .dfi_wrdata_en  (dfi_wrdata_en),
+      .cfg_cmd_delay  (cfg_cmd_delay),
+      .cfg_wl         (cfg_wl),
+      .cfg_trefi      (cfg_trefi),
+      .cfg_trfc       (cfg_trfc),
+      .cfg_ack_latency(cfg_ack_latency),
+      .slice_own      (slice_own),
+      .ref_en         (ref_en),
+      .pat_cmd_valid  (pat_cmd_valid),
+      .pat_cmd_op     (pat_cmd_op),
+      .pat_cmd_addr   (pat_cmd_addr),
+      .pat_cmd_ready  (pat_cmd_ready),
+      .mrw_valid      (mrw_valid),
+      .mrw_addr       (mrw_addr),
+      .mrw_ready      (mrw_ready),
+      .eng_valid      (eng_valid && eng_live),
+      .eng_op         (eng_op),
+      .eng_addr       (eng_addr),
+      .eng_ready      (eng_ready),
+      .iss_valid      (seq_iss_valid),
+      .iss_op         (seq_iss_op),
+      .ctrl_cmd       (ctrl_cmd),
+      .dram_cmd_valid (dram_cmd_valid),
+      .dram_cmd_op    (dram_cmd_op),
+      .dram_cmd_addr  (dram_cmd_addr),
+      .txpat_req      (seq_txpat_req),
+      .ref_due        (ref_due),
+      .ref_trfc_done  (ref_trfc_done),
+      .hand_ok        (hand_ok),
+      .hand_ref       (hand_ref),
+      .init_ok        (init_ok),
+      .init_ref       (init_ref),
+      .evt_rddata     (evt_rddata),
+      .evt_wrdata     (evt_wrdata)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -384,7 +398,12 @@ module pk_seq (
   wire eng_done = (owner_q == PK_OWN_THR) ? thr_done : tim_done;
   wire [RXL-1:0] eng_pass = (owner_q == PK_OWN_THR) ? thr_pass : tim_pass;
 
-  wire commit_ok = own_ref_clear && !ref_due;
+  // A retrain or scan hands back by its request, a training or restore by
+  // dfi_init_complete, one clock sooner
+  wire hand_job = (job_q == JOB_RETRAIN) || (job_q == JOB_SCAN);
+  wire commit_ok = hand_job ? hand_ok : init_ok;
+  wire commit_ref = hand_job ? hand_ref : init_ref;
+  wire job_ends = ((state_q == ST_COMMIT) || (state_q == ST_FINISH)) && commit_ok;
   wire retry_ok = retry_q < cfg_retries;
 
   // Retrain and scan grants wait for a tracker that holds a refresh gap
@@ -414,6 +433,15 @@ module pk_seq (
       end else if (upd_scan_go && seq_init_complete && !job_active) begin
         scan_pend_q <= 1'b1;
       end
+    end
+  end
+
+  // The REF in the clock after a job ends, where its hand-back needs it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_tail_q <= 1'b0;
+    end else begin
+      ref_tail_q <= job_ends && commit_ref;
     end
   end
 

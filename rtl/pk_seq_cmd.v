@@ -18,6 +18,7 @@ module pk_seq_cmd (
     input wire [ 3:0] cfg_wl,
     input wire [15:0] cfg_trefi,
     input wire [15:0] cfg_trfc,
+    input wire [ 3:0] cfg_ack_latency,
 
     // Ownership and refresh enable from the sequencer
     input wire slice_own,
@@ -55,7 +56,13 @@ module pk_seq_cmd (
 
     // Refresh status
     output reg ref_due,
-    output reg own_ref_clear,
+    output reg ref_trfc_done,
+
+    // Hand-back of the bus, and a REF it relies on
+    output wire hand_ok,
+    output wire hand_ref,
+    output wire init_ok,
+    output wire init_ref,
 
     // Controller rule events, registered
     output reg evt_rddata,
@@ -189,11 +196,10 @@ module pk_seq_cmd (
   // Refresh timers
   // ==========================================================================
   // ref_due is high in every clock at least tREFI after the last REF issued
-  // from any source. own_ref_clear is high once tRFC has elapsed since the
-  // last REF that the slice issued itself, and from reset until its first.
-  // Both compare the counts with the live REFRESH fields in the same clock,
-  // so a REFRESH write takes effect at once, including a tREFI below the
-  // count already reached.
+  // from any source, and ref_trfc_done once tRFC has passed since it. Both
+  // compare the counts with the live REFRESH fields in the same clock, so a
+  // REFRESH write takes effect at once, including a tREFI below the count
+  // already reached.
   wire               iss_ref = iss_valid && (iss_op == PK_OP_REF);
 
   reg  [TIMER_W-1:0] since_ref_q;
@@ -214,7 +220,142 @@ module pk_seq_cmd (
 
   always @(*) begin
     ref_due       = since_ref_q >= cfg_trefi;
-    own_ref_clear = since_own_q >= cfg_trfc;
+    ref_trfc_done = since_ref_q >= cfg_trfc;
   end
+
+  wire ref_need = ref_due && ref_trfc_done;
+
+  // ==========================================================================
+  // Hand-back thresholds
+  // ==========================================================================
+  // The limits are counted from the clock t in which the sequencer ends its
+  // job, and from the head clock h of the last REF. The request falls in
+  // t + 2 and dfi_init_complete rises in t + 1.
+  //
+  // The thresholds are registered in two stages from the live fields, and
+  // the hand-back waits in the two clocks in which they lag a REFRESH or
+  // PHYUPD write.
+  localparam integer SUM_W = TIMER_W + 1;
+
+  localparam [SUM_W-1:0] SUM_ZERO = {SUM_W{1'b0}};
+  localparam [SUM_W-1:0] SUM_LESS_ONE = {SUM_W{1'b1}};
+
+  // Stage 1, copies and sums of the live fields
+  reg  [TIMER_W-1:0] trefi_q;
+  reg  [TIMER_W-1:0] trfc_q;
+  reg  [        3:0] ack_q;
+  reg  [TIMER_W-1:0] trefi_less_one_q;
+  reg  [  SUM_W-1:0] hand_room_q;
+  reg  [  SUM_W-1:0] hand_need_q;
+  reg  [  SUM_W-1:0] hand_late_q;
+  reg                hand_short_q;
+  reg  [  SUM_W-1:0] init_room_q;
+  reg  [  SUM_W-1:0] init_need_q;
+  reg  [  SUM_W-1:0] init_late_q;
+  reg                init_short_q;
+
+  wire [        3:0] ack_eff = (cfg_ack_latency == 4'd0) ? 4'd1 : cfg_ack_latency;
+  wire [        4:0] ack_room = {1'b0, ack_eff} + 5'd6;
+  wire [  SUM_W-1:0] trefi_ext = {1'b0, cfg_trefi};
+  wire [  SUM_W-1:0] trfc_ext = {1'b0, cfg_trfc};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trefi_q          <= {TIMER_W{1'b0}};
+      trfc_q           <= {TIMER_W{1'b0}};
+      ack_q            <= 4'd0;
+      trefi_less_one_q <= {TIMER_W{1'b0}};
+      hand_room_q      <= SUM_LESS_ONE;
+      hand_need_q      <= SUM_ZERO;
+      hand_late_q      <= SUM_ZERO;
+      hand_short_q     <= 1'b0;
+      init_room_q      <= SUM_LESS_ONE;
+      init_need_q      <= SUM_ZERO;
+      init_late_q      <= SUM_ZERO;
+      init_short_q     <= 1'b0;
+    end else begin
+      trefi_q          <= cfg_trefi;
+      trfc_q           <= cfg_trfc;
+      ack_q            <= cfg_ack_latency;
+      trefi_less_one_q <= cfg_trefi - 16'd1;
+      hand_room_q      <= trefi_ext - {12'd0, ack_room};
+      hand_need_q      <= trfc_ext - 17'd2;
+      hand_late_q      <= trfc_ext + 17'd1;
+      hand_short_q     <= (cfg_trfc <= 16'd2);
+      init_room_q      <= trefi_ext - 17'd5;
+      init_need_q      <= trfc_ext - 17'd1;
+      init_late_q      <= trfc_ext + 17'd2;
+      init_short_q     <= (cfg_trfc <= 16'd1);
+    end
+  end
+
+  // Stage 2, whether a clock meets both rules, the tRFC count to wait for,
+  // and the clocks j before a REF in which a job may end (bit j)
+  reg                settled_q;
+  reg                hand_fit_q;
+  reg  [TIMER_W-1:0] hand_own_q;
+  reg  [        1:0] hand_ahead_q;
+  reg                init_fit_q;
+  reg  [TIMER_W-1:0] init_own_q;
+  reg                init_ahead_q;
+
+  wire               trefi_moved = cfg_trefi != trefi_q;
+  wire               trfc_moved = cfg_trfc != trfc_q;
+  wire               ack_moved = cfg_ack_latency != ack_q;
+  wire               cfg_moved = trefi_moved || trfc_moved || ack_moved;
+
+  wire               hand_room_pos = !hand_room_q[TIMER_W];
+  wire               hand_room_one = hand_room_pos || (hand_room_q == SUM_LESS_ONE);
+  wire               hand_need_neg = hand_need_q[TIMER_W];
+  wire               hand_need_pos = !hand_need_neg && (hand_need_q != SUM_ZERO);
+  wire               init_room_pos = !init_room_q[TIMER_W];
+  wire               init_need_pos = !init_need_q[TIMER_W] && (init_need_q != SUM_ZERO);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q    <= 1'b0;
+      hand_fit_q   <= 1'b0;
+      hand_own_q   <= TIMER_MAX;
+      hand_ahead_q <= 2'b00;
+      init_fit_q   <= 1'b0;
+      init_own_q   <= TIMER_MAX;
+      init_ahead_q <= 1'b0;
+    end else begin
+      settled_q    <= !cfg_moved;
+      hand_fit_q   <= $signed(hand_room_q) >= $signed(hand_need_q);
+      hand_own_q   <= hand_need_neg ? {TIMER_W{1'b0}} : hand_need_q[TIMER_W-1:0];
+      hand_ahead_q <= {hand_room_one && hand_need_neg, hand_room_pos && !hand_need_pos};
+      init_fit_q   <= $signed(init_room_q) >= $signed(init_need_q);
+      init_own_q   <= init_need_q[TIMER_W] ? {TIMER_W{1'b0}} : init_need_q[TIMER_W-1:0];
+      init_ahead_q <= init_room_pos && !init_need_pos;
+    end
+  end
+
+  wire settled = settled_q && !cfg_moved;
+
+  // ==========================================================================
+  // Hand-back
+  // ==========================================================================
+  // A job ends once tRFC has passed since the slice's last REF while the
+  // next REF is still far enough off. Where tREFI is too short for that, it
+  // ends j clocks before a REF falls due, and the sequencer keeps the REF
+  // enabled for those clocks. With no clock that meets both rules it ends
+  // once tRFC has passed, within tRFC + 3 clocks of the last REF.
+  wire hand_own = since_own_q >= hand_own_q;
+  wire hand_early = hand_room_pos && (since_ref_q <= hand_room_q[TIMER_W-1:0]);
+  wire hand_due = (hand_ahead_q[0] && (since_ref_q == trefi_q)) ||
+                  (hand_ahead_q[1] && (since_ref_q == trefi_less_one_q));
+  wire hand_late = ref_need ? hand_short_q : hand_own && ({1'b0, since_ref_q} <= hand_late_q);
+
+  assign hand_ok  = settled && (hand_fit_q ? ((hand_own && hand_early) || hand_due) : hand_late);
+  assign hand_ref = hand_fit_q && hand_due;
+
+  wire init_own = since_own_q >= init_own_q;
+  wire init_early = init_room_pos && (since_ref_q <= init_room_q[TIMER_W-1:0]);
+  wire init_due = init_ahead_q && (since_ref_q == trefi_q);
+  wire init_late = ref_need ? init_short_q : init_own && ({1'b0, since_ref_q} <= init_late_q);
+
+  assign init_ok  = settled && (init_fit_q ? ((init_own && init_early) || init_due) : init_late);
+  assign init_ref = init_fit_q && init_due;
 
 endmodule

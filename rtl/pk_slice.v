@@ -465,6 +465,7 @@ module pk_slice #(
       .cfg_wcrcl        (cfg_wcrcl),
       .cfg_trefi        (cfg_trefi),
       .cfg_trfc         (cfg_trfc),
+      .cfg_ack_latency  (cfg_ack_latency),
       .cfg_step_en      (cfg_step_en),
       .cfg_restart_step (cfg_restart_step),
       .cfg_retries      (cfg_retries),

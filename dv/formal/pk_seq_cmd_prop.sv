@@ -16,6 +16,7 @@ module pk_seq_cmd_prop #(
 
     input logic [ 3:0] cfg_wl,
     input logic [15:0] cfg_trfc,
+    input logic [ 3:0] cfg_ack_latency,
 
     input logic slice_own,
     input logic ref_en,
@@ -57,7 +58,11 @@ module pk_seq_cmd_prop #(
   logic [31:0] dram_cmd_addr;
   logic        txpat_req;
   logic        ref_due;
-  logic        own_ref_clear;
+  logic        ref_trfc_done;
+  logic        hand_ok;
+  logic        hand_ref;
+  logic        init_ok;
+  logic        init_ref;
   logic        evt_rddata;
   logic        evt_wrdata;
 
@@ -73,6 +78,7 @@ module pk_seq_cmd_prop #(
       .cfg_wl         (cfg_wl),
       .cfg_trefi      (cfg_trefi),
       .cfg_trfc       (cfg_trfc),
+      .cfg_ack_latency(cfg_ack_latency),
       .slice_own      (slice_own),
       .ref_en         (ref_en),
       .pat_cmd_valid  (pat_cmd_valid),
@@ -94,7 +100,11 @@ module pk_seq_cmd_prop #(
       .dram_cmd_addr  (dram_cmd_addr),
       .txpat_req      (txpat_req),
       .ref_due        (ref_due),
-      .own_ref_clear  (own_ref_clear),
+      .ref_trfc_done  (ref_trfc_done),
+      .hand_ok        (hand_ok),
+      .hand_ref       (hand_ref),
+      .init_ok        (init_ok),
+      .init_ref       (init_ref),
       .evt_rddata     (evt_rddata),
       .evt_wrdata     (evt_wrdata)
   );

@@ -18,6 +18,7 @@ module pk_seq_chk (
     input logic [ 3:0] cfg_wl,
     input logic [15:0] cfg_trefi,
     input logic [15:0] cfg_trfc,
+    input logic [ 3:0] cfg_ack_latency,
     input logic        upd_bus_own,
 
     input logic        pat_cmd_valid,
@@ -123,6 +124,37 @@ module pk_seq_chk (
   // Latency terms hold only once reset and the last latency change are
   // further back than the longest line
   wire warm = warm_q >= WARMUP && quiet_q >= WARMUP;
+
+  // Hand-back terms hold with REFRESH and PHYUPD unchanged, and no
+  // controller command on the head, over the last HAND_QUIET clocks
+  localparam int HAND_QUIET = 6;
+
+  int   hand_quiet_q;
+  int   ack_eff;
+  int   ref_age;
+  int   own_age;
+  int   hand_slack;
+  int   init_slack;
+  logic hand_calm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_quiet_q <= 0;
+    end else if ($changed(cfg_trefi) || $changed(cfg_trfc) || $changed(cfg_ack_latency) ||
+                 ctrl_cmd) begin
+      hand_quiet_q <= 0;
+    end else if (hand_quiet_q < HAND_QUIET) begin
+      hand_quiet_q <= hand_quiet_q + 1;
+    end
+  end
+
+  // Clocks from the last REF at the head to this one
+  assign ack_eff    = (cfg_ack_latency == 0) ? 1 : int'(cfg_ack_latency);
+  assign ref_age    = iss_ref ? 0 : since_ref_q;
+  assign own_age    = own_ref ? 0 : since_own_q;
+  assign hand_slack = int'(cfg_trefi) - int'(cfg_trfc) - ack_eff - 4;
+  assign init_slack = int'(cfg_trefi) - int'(cfg_trfc) - 4;
+  assign hand_calm  = warm_q >= WARMUP && hand_quiet_q >= HAND_QUIET && !ctrl_cmd;
 
   // --------------------------------------------------------------------------
   // Handshake
@@ -243,13 +275,39 @@ module pk_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_en && slice_own && since_ref_q >= int'(cfg_trefi) && !ctrl_cmd |-> iss_ref);
 
-  a_init_after_trfc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(seq_init_complete) |-> since_own_q >= int'(cfg_trfc));
+  a_ref_trfc :
+  assert property (@(posedge clk) disable iff (!rst_n) own_ref |-> since_ref_q >= int'(cfg_trfc));
 
+  // Hand-back: the request falls in the clock after seq_retrain_done, and
+  // dfi_init_complete rises with seq_init_complete. tRFC has passed since
+  // the slice's last REF. With a clock that meets both rules, the next REF
+  // is due no sooner than ACK_LATENCY + 4 clocks later (4 for init), or
+  // else the last REF is no more than tRFC + 3 clocks back.
   a_retrain_after_trfc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_retrain_done |-> since_own_q >= int'(cfg_trfc));
+      hand_calm && $past(seq_retrain_done) |-> own_age >= int'(cfg_trfc));
+
+  a_retrain_margin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_calm && $past(seq_retrain_done) && hand_slack >= 0 |->
+      int'(cfg_trefi) - ref_age >= ack_eff + 4);
+
+  a_retrain_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_calm && $past(seq_retrain_done) && hand_slack < 0 |-> ref_age <= int'(cfg_trfc) + 3);
+
+  a_init_after_trfc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_calm && $rose(seq_init_complete) |-> own_age >= int'(cfg_trfc));
+
+  a_init_margin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_calm && $rose(seq_init_complete) && init_slack >= 0 |->
+      int'(cfg_trefi) - ref_age >= 4);
+
+  a_init_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_calm && $rose(seq_init_complete) && init_slack < 0 |-> ref_age <= int'(cfg_trfc) + 3);
 
   a_init_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) seq_init_complete |=> seq_init_complete);
@@ -321,6 +379,7 @@ bind pk_seq pk_seq_chk u_pk_seq_chk (
     .cfg_wl           (cfg_wl),
     .cfg_trefi        (cfg_trefi),
     .cfg_trfc         (cfg_trfc),
+    .cfg_ack_latency  (cfg_ack_latency),
     .upd_bus_own      (upd_bus_own),
     .pat_cmd_valid    (pat_cmd_valid),
     .pat_cmd_op       (pat_cmd_op),
