@@ -376,6 +376,13 @@ with the gap's own steps when a gap is abandoned.
 At smaller latencies the gap after a swap has room for a pair, no gap only
 verifies, and every gap posts its steps.
 
+A retrain grant (``upd_retrain_go``) drops the held steps. A gap in
+progress at the grant ends as after a swap, with its own steps dropped and
+no verify, and a verify still due from an earlier swap is cancelled, because
+the retrain loads new live values. From the grant until the next tracked gap
+starts, every lane clears its votes, its references and both baselines, so
+the tracker resumes as it does after the first training.
+
 3.5 Threshold calibration
 -------------------------
 

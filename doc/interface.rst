@@ -405,7 +405,8 @@ withdrawn, with no backoff, so the retrain request rises within 1,024 clocks of
 the alarm crossing. After the grant the sequencer trains from RESTART_STEP and
 drops the request when done (section 4.5). At the grant the drift tracker
 drops every step that it holds and has not yet posted, so no step measured
-before the retrain is posted after it. A retrain request that itself times
+before the retrain is posted after it. A swap not yet verified at the grant
+is never verified or rolled back. A retrain request that itself times
 out is requested again after the quiet interval and BACKOFF. After RETRAIN_LIMIT
 retrains with no clear interval of one monitor window between them, escalation
 stops and the ESCALATION interrupt is raised.

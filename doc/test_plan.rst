@@ -738,6 +738,7 @@ c_probe_clip             Probe decision with one side clipped at its range   tra
                          end
 c_threshold_range_end    Threshold held at the floor near a DAC range end    track_range
 c_rollback               Lane rolled back after a swap                       rollback_once
+c_retrain_held           Retrain granted while the tracker holds steps       track_retrain_hold
 c_lane_dead              Lane marked dead with both eyes closed              dead_lane,
                                                                              both_eyes_closed
 =======================  ==================================================  ======================

@@ -40,6 +40,7 @@ module pk_dft (
     // Settings store
     input wire         upd_trk_hold,
     input wire         upd_swap_evt,
+    input wire         upd_retrain_go,
     input wire [233:0] upd_live_rxph,
     input wire [125:0] upd_live_thu,
     input wire [125:0] upd_live_thl,
@@ -166,6 +167,7 @@ module pk_dft (
   wire           set_minus;
   wire           restore;
   wire           drop;
+  wire           forget;
   wire           add_centre;
   wire           add_loop;
   wire           add_plus;
@@ -199,6 +201,7 @@ module pk_dft (
       .pat_res_valid (res_valid_q),
       .upd_trk_hold  (upd_trk_hold),
       .upd_swap_evt  (upd_swap_evt),
+      .upd_retrain_go(upd_retrain_go),
       .tx_changed    (lane_tx_changed != {RXL{1'b0}}),
       .rolled_back   (dft_rollback != {RXL{1'b0}}),
       .dft_cmd_valid (dft_cmd_valid),
@@ -213,6 +216,7 @@ module pk_dft (
       .set_minus     (set_minus),
       .restore       (restore),
       .drop          (drop),
+      .forget        (forget),
       .add_centre    (add_centre),
       .add_loop      (add_loop),
       .add_plus      (add_plus),
@@ -277,6 +281,7 @@ module pk_dft (
           .set_minus     (set_minus),
           .restore       (restore),
           .drop          (drop),
+          .forget        (forget),
           .add_centre    (add_centre),
           .add_loop      (add_loop),
           .add_plus      (add_plus),

@@ -28,6 +28,7 @@ module pk_dft_ctl (
     input wire        pat_res_valid,
     input wire        upd_trk_hold,
     input wire        upd_swap_evt,
+    input wire        upd_retrain_go,
     input wire        tx_changed,
     input wire        rolled_back,
 
@@ -46,6 +47,7 @@ module pk_dft_ctl (
     output wire       set_minus,
     output wire       restore,
     output wire       drop,
+    output wire       forget,
     output wire       add_centre,
     output wire       add_loop,
     output wire       add_plus,
@@ -188,6 +190,7 @@ module pk_dft_ctl (
   reg               pat_valid_q;
   reg  [       1:0] pat_mode_q;
   reg               swap_pend_q;
+  reg               forget_q;
   reg  [       3:0] age_q;
 
   wire              all_idle = aln_busy == {RXL{1'b0}};
@@ -446,15 +449,19 @@ module pk_dft_ctl (
   // Nothing is issued in ST_END, so the lanes are still idle.
   wire end_ready = (state_q == ST_END) && ((q_empty && idle_q) || near_end_q);
   wire end_now = run && end_ready;
-  wire post_ok = end_now && !abandon_q && !swap_seen_q;
+  // A retrain grant ends the gap in hand as a swap does, and a gap that
+  // ends in the grant clock posts nothing either
+  wire stale = swap_seen_q || upd_retrain_go;
+  wire post_ok = end_now && !abandon_q && !stale;
   wire keep = keep_q != 2'd0;
-  // Held steps belong to the live values before a swap, so any swap or a
-  // disable between gaps drops them
-  wire discard = !active && held_q && (upd_swap_evt || !cfg_trk_en);
+  // Held steps belong to the live values before a swap or a retrain, so
+  // either one or a disable between gaps drops them
+  wire discard = !active && (upd_retrain_go || (held_q && (upd_swap_evt || !cfg_trk_en)));
   assign post        = post_ok && !keep;
-  assign drop        = abort_now || (end_ready && (abandon_q || swap_seen_q)) || discard;
+  assign drop        = abort_now || (end_ready && (abandon_q || stale)) || discard;
+  assign forget      = forget_q;
 
-  assign verify_on   = verify_q && !swap_seen_q;
+  assign verify_on   = verify_q && !stale;
   assign centre_meas = do_centre_q && centre_rd_q;
   assign loop_meas   = do_loop_q && loop_rd_q;
 
@@ -515,6 +522,7 @@ module pk_dft_ctl (
       pat_mode_q   <= PK_PM_PRBS;
       mode_cur_q   <= PK_PM_PRBS;
       swap_pend_q  <= 1'b0;
+      forget_q     <= 1'b0;
       age_q        <= 4'd0;
       dft_gap_done <= 1'b0;
     end else begin
@@ -534,16 +542,28 @@ module pk_dft_ctl (
         mode_cur_q  <= pat_mode_q;
       end
 
-      // A swap makes a verify due in the next gap
-      if (upd_swap_evt) begin
+      // A swap makes a verify due in the next gap. A retrain loads new live
+      // values and leaves nothing to verify.
+      if (upd_retrain_go) begin
+        swap_pend_q <= 1'b0;
+      end else if (upd_swap_evt) begin
         swap_pend_q <= cfg_trk_en;
       end else if (verify_go && verify_on) begin
         swap_pend_q <= 1'b0;
       end
 
+      // The lanes' votes, references and baselines belong to the live
+      // values before a retrain, and are cleared from its grant up to the
+      // start of the next tracked gap
+      if (upd_retrain_go) begin
+        forget_q <= 1'b1;
+      end else if (gap_clear) begin
+        forget_q <= 1'b0;
+      end
+
       if (active) begin
         hold_q      <= hold_q || upd_trk_hold;
-        swap_seen_q <= swap_seen_q || upd_swap_evt;
+        swap_seen_q <= swap_seen_q || upd_swap_evt || upd_retrain_go;
       end
 
       // Kind of the next gap. A gap that only verified its swap leaves the
@@ -565,7 +585,7 @@ module pk_dft_ctl (
         held_q <= 1'b1;
       end
 
-      if (end_now && verify_only && !swap_seen_q) begin
+      if (end_now && verify_only && !stale) begin
         keep_q <= HOLD_GAPS;
       end else if (drop) begin
         keep_q <= 2'd0;
@@ -603,7 +623,7 @@ module pk_dft_ctl (
               do_loop_q   <= swap_pend_q && (kind_write || tx_changed);
               verify_q    <= swap_pend_q;
               hold_q      <= upd_trk_hold;
-              swap_seen_q <= 1'b0;
+              swap_seen_q <= upd_retrain_go;
               abandon_q   <= 1'b0;
               checked_q   <= 1'b0;
               loop_wr_q   <= 1'b0;
@@ -865,6 +885,6 @@ module pk_dft_ctl (
   assign dft_pat_mode  = pat_mode_q;
 
   assign sel           = sel_q;
-  assign base_update   = !swap_seen_q;
+  assign base_update   = !stale;
 
 endmodule

@@ -15,6 +15,7 @@ module pk_dft_lane #(
     input wire       set_minus,
     input wire       restore,
     input wire       drop,
+    input wire       forget,
     input wire       add_centre,
     input wire       add_loop,
     input wire       add_plus,
@@ -436,8 +437,9 @@ module pk_dft_lane #(
   // restored value, and sits out the dither of this gap. Until a gap has
   // measured it, a baseline is that of the trained centre, taken as no
   // errors, so a bad swap straight after training is still rolled back.
-  // The baselines load one clock after the verify, from sums that no longer
-  // change, so the verify strobe reaches single flops only.
+  // A retrain returns both baselines to that state. The baselines load one
+  // clock after the verify, from sums that no longer change, so the verify
+  // strobe reaches single flops only.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_rx_q      <= {SUM_W{1'b0}};
@@ -456,8 +458,13 @@ module pk_dft_lane #(
 
       base_rx_load_q <= verify_go && base_update && !roll_d && centre_meas;
       base_tx_load_q <= verify_go && base_update && !roll_d && loop_meas;
-      if (base_rx_load_q) base_rx_q <= sum_centre_q;
-      if (base_tx_load_q) base_tx_q <= sum_loop_q;
+      if (forget) begin
+        base_rx_q <= {SUM_W{1'b0}};
+        base_tx_q <= {SUM_W{1'b0}};
+      end else begin
+        if (base_rx_load_q) base_rx_q <= sum_centre_q;
+        if (base_tx_load_q) base_tx_q <= sum_loop_q;
+      end
     end
   end
 
@@ -677,7 +684,7 @@ module pk_dft_lane #(
       clamp_evt <= take && clamped && !clamp_q[d_par];
       limit_evt <= at_limit && !limit_q[d_par];
 
-      if (rollback) begin
+      if (rollback || forget) begin
         acc_q <= {ACC_W * PAR_N{1'b0}};
       end else if (take) begin
         acc_q[ACC_W*d_par+:ACC_W] <= (step_up || step_down) ? ACC_ZERO : acc_next;
@@ -688,7 +695,9 @@ module pk_dft_lane #(
       end
 
       // Reference for one-sided votes, averaged over the pairs
-      if (take && (d_mode == MODE_PAIR)) begin
+      if (forget) begin
+        ref_ok_q <= {PAR_N{1'b0}};
+      end else if (take && (d_mode == MODE_PAIR)) begin
         ref_q[REF_W*d_par+:REF_W] <= ref_ok_q[d_par] ? ref_avg : d_both;
         ref_ok_q[d_par]           <= 1'b1;
       end

@@ -905,6 +905,7 @@ module pk_slice #(
           .pat_res_lo_err  (pat_res_lo_err),
           .upd_trk_hold    (upd_trk_hold),
           .upd_swap_evt    (upd_swap_evt),
+          .upd_retrain_go  (upd_retrain_go),
           .upd_live_rxph   (upd_live_rxph),
           .upd_live_thu    (upd_live_thu),
           .upd_live_thl    (upd_live_thl),

@@ -28,6 +28,7 @@ module pk_dft_ctl_prop (
     input logic        pat_res_valid,
     input logic        upd_trk_hold,
     input logic        upd_swap_evt,
+    input logic        upd_retrain_go,
     input logic        tx_changed,
     input logic        rolled_back,
     input logic        dft_cmd_ready
@@ -79,6 +80,7 @@ module pk_dft_ctl_prop (
   logic        set_minus;
   logic        restore;
   logic        drop;
+  logic        forget;
   logic        add_centre;
   logic        add_loop;
   logic        add_plus;
@@ -111,6 +113,7 @@ module pk_dft_ctl_prop (
       .pat_res_valid  (pat_res_valid),
       .upd_trk_hold   (upd_trk_hold),
       .upd_swap_evt   (upd_swap_evt),
+      .upd_retrain_go (upd_retrain_go),
       .tx_changed     (tx_changed),
       .rolled_back    (rolled_back),
       .dft_cmd_valid  (dft_cmd_valid),
@@ -125,6 +128,7 @@ module pk_dft_ctl_prop (
       .set_minus      (set_minus),
       .restore        (restore),
       .drop           (drop),
+      .forget         (forget),
       .add_centre     (add_centre),
       .add_loop       (add_loop),
       .add_plus       (add_plus),
@@ -139,6 +143,43 @@ module pk_dft_ctl_prop (
   );
 
   // ==========================================================================
+  // Steps pending in the lanes
+  // ==========================================================================
+  // A lane decides one and two clocks after the decide strobe, unless the
+  // gap is dropped first, and keeps a step until a post or a drop.
+  logic decided_1;
+  logic decided_2;
+  logic pending;
+  logic retrained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decided_1 <= 1'b0;
+      decided_2 <= 1'b0;
+      pending   <= 1'b0;
+    end else begin
+      decided_1 <= decide && !drop;
+      decided_2 <= decided_1 && !drop;
+      if (post || drop) begin
+        pending <= 1'b0;
+      end else if (decided_1 || decided_2) begin
+        pending <= 1'b1;
+      end
+    end
+  end
+
+  // From a retrain grant up to the next tracked gap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retrained <= 1'b0;
+    end else if (upd_retrain_go) begin
+      retrained <= 1'b1;
+    end else if (gap_clear) begin
+      retrained <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
   always_comb begin
@@ -150,6 +191,12 @@ module pk_dft_ctl_prop (
 
       // No command once the gap is handed back
       a_cmd_owned : assert (!dft_cmd_valid || own);
+
+      // No step measured before a retrain grant is posted after it, and
+      // the first gap after the grant starts with nothing pending
+      a_retrain_post : assert (!((retrained || upd_retrain_go) && post));
+      a_retrain_drop : assert (!(retrained && gap_clear && pending));
+      a_retrain_forget : assert (!retrained || forget);
     end
   end
 

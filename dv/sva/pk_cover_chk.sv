@@ -101,6 +101,32 @@ bind pk_dft_ctl pk_cover_gap_chk u_pk_cover_gap_chk (
 );
 
 // ============================================================================
+// Retrain of the drift tracker
+// ============================================================================
+module pk_cover_hold_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic upd_retrain_go,
+    input logic held_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  c_retrain_held : cover property (upd_retrain_go && held_q);
+
+endmodule
+
+bind pk_dft_ctl pk_cover_hold_chk u_pk_cover_hold_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .upd_retrain_go(upd_retrain_go),
+    .held_q        (held_q)
+);
+
+// ============================================================================
 // Probe clipping, range ends and rollback of one tracker lane
 // ============================================================================
 module pk_cover_lane_chk (

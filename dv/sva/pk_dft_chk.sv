@@ -41,6 +41,9 @@ module pk_dft_chk (
     input logic [233:0] dft_sh_rxph,
     input logic [ 17:0] dft_rollback,
 
+    input logic         upd_retrain_go,
+    input logic         gap_clear,
+    input logic         held,
     input logic [  4:0] q_count
 );
 
@@ -203,6 +206,27 @@ module pk_dft_chk (
   // takes it away
   a_no_overrun: assert property (own |-> seq_gap_left >= 16'd2 || dft_gap_done);
 
+  // --------------------------------------------------------------------------
+  // Retrain
+  // --------------------------------------------------------------------------
+  // From a retrain grant up to the next tracked gap nothing is posted, and
+  // that gap starts with no step held
+  logic retrained;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retrained <= 1'b0;
+    end else if (upd_retrain_go) begin
+      retrained <= 1'b1;
+    end else if (gap_clear) begin
+      retrained <= 1'b0;
+    end
+  end
+
+  a_retrain_no_step: assert property (retrained |-> !any_we);
+
+  a_retrain_held: assert property (retrained && gap_clear |-> !held);
+
 endmodule
 
 bind pk_dft pk_dft_chk u_pk_dft_chk (
@@ -239,6 +263,9 @@ bind pk_dft pk_dft_chk u_pk_dft_chk (
     .dft_sh_we_txph (dft_sh_we_txph),
     .dft_sh_rxph    (dft_sh_rxph),
     .dft_rollback   (dft_rollback),
+    .upd_retrain_go (upd_retrain_go),
+    .gap_clear      (gap_clear),
+    .held           (u_ctl.held_q),
     .q_count        (u_ctl.q_count_q)
 );
 
@@ -254,7 +281,14 @@ module pk_dft_lane_chk (
     input logic        prb_en_thu,
     input logic        prb_en_thl,
     input logic        prb_en_txph,
-    input logic        lo_on
+    input logic        lo_on,
+    input logic        gap_clear,
+    input logic        forget,
+    input logic [ 3:0] pend,
+    input logic [15:0] acc,
+    input logic [ 3:0] ref_ok,
+    input logic [ 7:0] base_rx,
+    input logic [ 7:0] base_tx
 );
 
 `include "pk_defs.vh"
@@ -270,6 +304,14 @@ module pk_dft_lane_chk (
 
   a_probe_txph: assert property (prb_en_txph |-> prb_value <= PK_TXPH_MAX);
 
+  // A retrain leaves no step pending for the next gap, and clears the
+  // votes, references and baselines
+  a_forget_pend: assert property (forget && gap_clear |-> pend == 4'd0);
+
+  a_forget_clear: assert property (
+      forget |=> (acc == 16'd0) && (ref_ok == 4'd0) && (base_rx == 8'd0) && (base_tx == 8'd0)
+  );
+
 endmodule
 
 bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
@@ -279,7 +321,14 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .prb_en_thu (prb_en_thu),
     .prb_en_thl (prb_en_thl),
     .prb_en_txph(prb_en_txph),
-    .lo_on      (lo_on_q)
+    .lo_on      (lo_on_q),
+    .gap_clear  (gap_clear),
+    .forget     (forget),
+    .pend       (pend_q),
+    .acc        (acc_q),
+    .ref_ok     (ref_ok_q),
+    .base_rx    (base_rx_q),
+    .base_tx    (base_tx_q)
 );
 
 // ============================================================================
