@@ -30,8 +30,6 @@ constexpr int      kRamWords    = kPoints / 4;
 constexpr int      kTypeRetrain = 1;
 constexpr int      kTypeEye     = 2;
 constexpr uint32_t kAllLanes    = (1u << kRxLanes) - 1;
-constexpr double   kTargetSteps = 2.0;
-constexpr double   kTargetCodes = 2.0;
 
 // A point must read zero below this expected count and nonzero above the
 // next, so a correct scan fails neither check in practice. A point passes
@@ -47,13 +45,6 @@ constexpr double kEdgeCount     = 1.678;
 // ============================================================================
 // Set-up
 // ============================================================================
-inline HarnessConfig eye_config(const TestArgs& args) {
-  HarnessConfig config;
-  config.seed         = args.seed;
-  config.channel.seed = args.seed;
-  return config;
-}
-
 inline bool train_from_reset(Harness& h, const char* test) {
   h.reset();
   h.program_timing();

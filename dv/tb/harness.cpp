@@ -266,6 +266,17 @@ bool Harness::rddata_err() const {
   return top_->dfi_rddata_err;
 }
 
+void Harness::inject_pairs(int64_t dram_ui, const PairPlan& plan) {
+  for (const auto& entry : plan.pairs) {
+    int     lane = entry.first.first, pair = entry.first.second;
+    int     pi   = codes_.rx_pi[lane];
+    int64_t n0   = channel_->rx_sample_of(lane, dram_ui + 2 * pair, pi);
+    int64_t n1   = channel_->rx_sample_of(lane, dram_ui + 2 * pair + 1, pi);
+    channel_->inject_rx(lane, n0, entry.second.first);
+    channel_->inject_rx(lane, n1, entry.second.second);
+  }
+}
+
 Burst Harness::rddata() const {
   Burst           data{};
   const uint32_t* words = &top_->dfi_rddata[0];
@@ -345,10 +356,12 @@ void Harness::read_latency() {
   ctrl_->set_latency(wrlat, rdlat);
 }
 
-bool Harness::train(const char* test, uint64_t watchdog, uint64_t limit, uint64_t* clocks) {
+bool Harness::train(const char* test, uint64_t watchdog, uint64_t limit, uint64_t* clocks,
+                    const std::function<void()>& started) {
   uint64_t start = clock_;
   set_watchdog(watchdog);
   apb_.wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
+  if (started) started();
   bool done = run_until([this] { return init_complete(); }, limit);
   if (clocks) *clocks = clock_ - start;
   if (!check(done, "%s: training not complete within %llu clocks", test,
@@ -359,26 +372,54 @@ bool Harness::train(const char* test, uint64_t watchdog, uint64_t limit, uint64_
   return true;
 }
 
+void Harness::lane_error(int lane, uint32_t lanes, TrainedError& result) {
+  std::array<int, kSettingKinds>&    live   = result.live[lane];
+  std::array<double, kSettingKinds>& centre = result.centre[lane];
+  std::array<double, kSettingKinds>& error  = result.lane[lane];
+  uint32_t                           rx     = apb_.lane_rd(lane, PK_LN_LIVE_RX);
+  live[kReadPhase]   = static_cast<int>(PK_LN_RX_PHASE(rx));
+  live[kUpperCode]   = static_cast<int>(PK_LN_RX_UPPER(rx));
+  live[kLowerCode]   = static_cast<int>(PK_LN_RX_LOWER(rx));
+  centre[kReadPhase] = channel_->read_phase_centre(lane, timing_.rl, gate_);
+  centre[kUpperCode] = channel_->upper_centre(lane);
+  centre[kLowerCode] = channel_->lower_centre(lane);
+  if (lane < kTxLanes) {
+    live[kWritePhase]   = static_cast<int>(PK_LN_TX_PHASE(apb_.lane_rd(lane, PK_LN_LIVE_TX)));
+    centre[kWritePhase] = channel_->write_phase_centre(lane);
+  }
+  for (int kind = 0; kind < kSettingKinds; ++kind) error[kind] = live[kind] - centre[kind];
+
+  if (!((lanes >> lane) & 1u)) return;
+  for (int kind = 0; kind < kSettingKinds; ++kind) {
+    if (result.worst_lane[kind] < 0 || std::fabs(error[kind]) > result.worst[kind]) {
+      result.worst[kind]      = std::fabs(error[kind]);
+      result.worst_lane[kind] = lane;
+    }
+  }
+}
+
 TrainedError Harness::trained_error(uint32_t lanes) {
   TrainedError result;
-  int          rl = timing_.rl;
+  for (int lane = 0; lane < kRxLanes; ++lane) lane_error(lane, lanes, result);
+  return result;
+}
+
+TrainedError Harness::check_trained(const char* test, uint32_t lanes, double steps, double codes,
+                                    const LaneStep& after_lane) {
+  static const char* const names[kSettingKinds] = {"read phase", "write phase", "upper threshold",
+                                                   "lower threshold"};
+  static const SettingKind order[kSettingKinds] = {kReadPhase, kUpperCode, kLowerCode,
+                                                   kWritePhase};
+  TrainedError result;
   for (int lane = 0; lane < kRxLanes; ++lane) {
-    std::array<double, kSettingKinds>& error = result.lane[lane];
-    uint32_t live = apb_.lane_rd(lane, PK_LN_LIVE_RX);
-    error[kReadPhase] = PK_LN_RX_PHASE(live) - channel_->read_phase_centre(lane, rl, gate_);
-    error[kUpperCode] = PK_LN_RX_UPPER(live) - channel_->upper_centre(lane);
-    error[kLowerCode] = PK_LN_RX_LOWER(live) - channel_->lower_centre(lane);
-    if (lane < kTxLanes) {
-      error[kWritePhase] = PK_LN_TX_PHASE(apb_.lane_rd(lane, PK_LN_LIVE_TX)) -
-                           channel_->write_phase_centre(lane);
+    lane_error(lane, lanes, result);
+    for (SettingKind kind : order) {
+      if (!((lanes >> lane) & 1u) || (kind == kWritePhase && lane >= kTxLanes)) continue;
+      double limit = (kind == kReadPhase || kind == kWritePhase) ? steps : codes;
+      check(std::fabs(result.lane[lane][kind]) <= limit, "%s: lane %d %s %d, centre %.1f", test,
+            lane, names[kind], result.live[lane][kind], result.centre[lane][kind]);
     }
-    if (!((lanes >> lane) & 1u)) continue;
-    for (int kind = 0; kind < kSettingKinds; ++kind) {
-      if (result.worst_lane[kind] < 0 || std::fabs(error[kind]) > result.worst[kind]) {
-        result.worst[kind]      = std::fabs(error[kind]);
-        result.worst_lane[kind] = lane;
-      }
-    }
+    if (after_lane) after_lane(lane, result);
   }
   return result;
 }

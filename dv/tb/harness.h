@@ -9,6 +9,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -75,14 +76,33 @@ struct LaneRestore {
   int write_phase = 512;
 };
 
-// Live settings minus the channel model's centres. The largest distance of
-// each kind is taken over the lanes asked for.
+// Trained accuracy target, in PI steps and threshold codes
+constexpr double kTargetSteps = 2.0;
+constexpr double kTargetCodes = 2.0;
+
+// Live settings, the channel model's centres and their difference. The
+// largest distance of each kind is taken over the lanes asked for. The write
+// phase of an EDC lane stays zero.
 enum SettingKind { kReadPhase, kWritePhase, kUpperCode, kLowerCode, kSettingKinds };
 
 struct TrainedError {
-  std::array<std::array<double, kSettingKinds>, kRxLanes> lane{};
+  std::array<std::array<int, kSettingKinds>, kRxLanes>    live{};
+  std::array<std::array<double, kSettingKinds>, kRxLanes> centre{};
+  std::array<std::array<double, kSettingKinds>, kRxLanes> lane{};  // live minus centre
   std::array<double, kSettingKinds>                       worst{};
   std::array<int, kSettingKinds>                          worst_lane{{-1, -1, -1, -1}};
+};
+
+// Received symbol pairs replaced in one burst, (lane, pair) -> two symbols
+struct PairPlan {
+  std::map<std::pair<int, int>, std::pair<uint8_t, uint8_t>> pairs;
+
+  void apply(std::array<Symbols, kRxLanes>& rx) const {
+    for (const auto& entry : pairs) {
+      rx[entry.first.first][2 * entry.first.second]     = entry.second.first;
+      rx[entry.first.first][2 * entry.first.second + 1] = entry.second.second;
+    }
+  }
 };
 
 struct HarnessConfig {
@@ -91,6 +111,14 @@ struct HarnessConfig {
   DramConfig    dram;
   uint64_t      watchdog    = 2000000;  // clocks before a hung test fails
   int           error_limit = 20;
+
+  // Harness and channel model from one seed
+  static HarnessConfig seeded(uint64_t seed) {
+    HarnessConfig config;
+    config.seed         = seed;
+    config.channel.seed = seed;
+    return config;
+  }
 };
 
 class Harness {
@@ -147,6 +175,10 @@ class Harness {
   // Optional override of afe_rx_sym for one clock's samples (pin interval)
   std::function<void(int64_t interval, std::array<Symbols, kRxLanes>&)> rx_filter;
 
+  // The slice's samples of the planned pairs in the burst that starts at
+  // DRAM unit interval dram_ui, replaced through the channel
+  void inject_pairs(int64_t dram_ui, const PairPlan& plan);
+
   // --------------------------------------------------------------------------
   // Slice set-up
   // --------------------------------------------------------------------------
@@ -160,8 +192,10 @@ class Harness {
   void read_latency();  // LATENCY into the controller
 
   // TRAIN_START, then clocks until dfi_init_complete and LATENCY read. A
-  // training not complete within limit clocks fails the test.
-  bool train(const char* test, uint64_t watchdog, uint64_t limit, uint64_t* clocks = nullptr);
+  // training not complete within limit clocks fails the test. The optional
+  // step runs right after TRAIN_START, ahead of the limit.
+  bool train(const char* test, uint64_t watchdog, uint64_t limit, uint64_t* clocks = nullptr,
+             const std::function<void()>& started = nullptr);
 
   int                                      restored_gate() const { return gate_; }
   const std::array<LaneRestore, kRxLanes>& restored() const { return restored_; }
@@ -208,6 +242,13 @@ class Harness {
   // Live settings against the channel model's centres, in steps and codes
   TrainedError trained_error(uint32_t lanes);
 
+  // The same, with every lane of `lanes` held to `steps` on both phases and
+  // `codes` on both thresholds. Each lane goes to after_lane once it has been
+  // read and checked, so a caller can read more of the lane in the same order.
+  using LaneStep = std::function<void(int lane, const TrainedError& error)>;
+  TrainedError check_trained(const char* test, uint32_t lanes, double steps = kTargetSteps,
+                             double codes = kTargetCodes, const LaneStep& after_lane = nullptr);
+
   void finish();  // end-of-test checks
 
  private:
@@ -241,6 +282,7 @@ class Harness {
   void check_update();
   void check_dram_errors();
   void record_codes();
+  void lane_error(int lane, uint32_t lanes, TrainedError& result);
 
   HarnessConfig                      config_;
   std::unique_ptr<VerilatedContext>  context_;

@@ -22,13 +22,6 @@ namespace {
 // ============================================================================
 // Common steps
 // ============================================================================
-HarnessConfig base_config(const TestArgs& args) {
-  HarnessConfig config;
-  config.seed         = args.seed;
-  config.channel.seed = args.seed;
-  return config;
-}
-
 // Reset, timing, optional tracker off, and a restore at the analytic centres
 void bring_up(Harness& h, bool tracking = false) {
   h.reset();
@@ -133,7 +126,7 @@ void write_read_back(Harness& h, int count, uint32_t base = 0) {
 // smoke
 // ============================================================================
 int test_smoke(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   h.reset();
   Apb& apb = h.apb();
 
@@ -176,7 +169,7 @@ int test_smoke(const TestArgs& args) {
 int test_traffic(const TestArgs& args) {
   // Slow drift at the tracking target's rates, so the tracker updates live
   // settings under traffic
-  HarnessConfig config = base_config(args);
+  HarnessConfig config = HarnessConfig::seeded(args.seed);
   config.channel.drift = true;
   Harness h(config);
   bring_up(h, true);
@@ -286,30 +279,10 @@ int test_traffic(const TestArgs& args) {
 // Injection helpers
 // ============================================================================
 // Received symbols of one read burst after the injections planned for it
-struct ReadPlan {
-  std::map<std::pair<int, int>, std::pair<uint8_t, uint8_t>> pairs;  // (lane, pair) -> codes
-};
-
-std::array<Symbols, kRxLanes> planned_symbols(const Burst& data, const ReadPlan& plan) {
+std::array<Symbols, kRxLanes> planned_symbols(const Burst& data, const PairPlan& plan) {
   std::array<Symbols, kRxLanes> rx = tlm::read_symbols(data);
-  for (const auto& entry : plan.pairs) {
-    int lane = entry.first.first, pair = entry.first.second;
-    rx[lane][2 * pair]     = entry.second.first;
-    rx[lane][2 * pair + 1] = entry.second.second;
-  }
+  plan.apply(rx);
   return rx;
-}
-
-// Overrides the slice's samples of one DRAM burst through the channel
-void inject_pairs(Harness& h, int64_t dram_ui, const ReadPlan& plan) {
-  for (const auto& entry : plan.pairs) {
-    int     lane = entry.first.first, pair = entry.first.second;
-    int     pi = h.codes().rx_pi[lane];
-    int64_t n0 = h.channel().rx_sample_of(lane, dram_ui + 2 * pair, pi);
-    int64_t n1 = h.channel().rx_sample_of(lane, dram_ui + 2 * pair + 1, pi);
-    h.channel().inject_rx(lane, n0, entry.second.first);
-    h.channel().inject_rx(lane, n1, entry.second.second);
-  }
 }
 
 // Expected counters come from the monitor model fed with every planned error
@@ -360,7 +333,7 @@ void check_counts(Harness& h, const ErrorTally& tally, const std::array<uint32_t
 }
 
 // Read hook comparing a burst with its planned injections through the model
-bool check_planned_read(Harness& h, const ReadReturn& ret, const ReadPlan& plan, ErrorTally& tally,
+bool check_planned_read(Harness& h, const ReadReturn& ret, const PairPlan& plan, ErrorTally& tally,
                         const char* test) {
   if (!ret.known) return false;
   tlm::BurstDecode want  = tlm::decode_burst(planned_symbols(ret.expected, plan));
@@ -387,7 +360,7 @@ bool check_planned_read(Harness& h, const ReadReturn& ret, const ReadPlan& plan,
 // codec_exhaustive
 // ============================================================================
 int test_codec_exhaustive(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   bring_up(h);
   h.apb().wr(PK_REG_MON_CFG, PK_MON_CFG(10, 0));
   h.note("code table from %s", LineCode::shared().path().c_str());
@@ -468,9 +441,9 @@ int test_codec_exhaustive(const TestArgs& args) {
 
   // RX: all 16 two-symbol combinations in every pair position of every lane
   std::array<uint32_t, kRxLanes> before = read_illegal(h);
-  std::map<uint32_t, ReadPlan>   plans;
+  std::map<uint32_t, PairPlan>   plans;
   for (int b = 0; b < kBursts; ++b) {
-    ReadPlan plan;
+    PairPlan plan;
     for (int lane = 0; lane < kRxLanes; ++lane) {
       for (int pair = 0; pair < kPairs; ++pair) {
         int combo                = (pair + lane + b) & 15;
@@ -486,7 +459,7 @@ int test_codec_exhaustive(const TestArgs& args) {
     if (!top.dram_cmd_valid || top.dram_cmd_op != kOpRd) return;
     auto it = plans.find(top.dram_cmd_addr);
     if (it == plans.end()) return;
-    inject_pairs(h, 40 * (static_cast<int64_t>(h.now()) + h.timing().rl), it->second);
+    h.inject_pairs(40 * (static_cast<int64_t>(h.now()) + h.timing().rl), it->second);
   });
   ctrl.read_hook = [&](const ReadReturn& ret) {
     auto it = plans.find(ret.addr);
@@ -511,7 +484,7 @@ int test_codec_exhaustive(const TestArgs& args) {
 // Each configuration puts two lanes at every position of a nine-position
 // chunk, by a common offset and per-lane skews within 4 UI of it.
 int test_align_positions(const TestArgs& args) {
-  HarnessConfig                          config = base_config(args);
+  HarnessConfig                          config = HarnessConfig::seeded(args.seed);
   Harness                                h(config);
   std::set<int>                          covered;
   std::mt19937_64                        rng(args.seed * 31 + 5);
@@ -566,7 +539,7 @@ int test_align_positions(const TestArgs& args) {
 // errors_exact
 // ============================================================================
 int test_errors_exact(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   bring_up(h);
   h.apb().wr(PK_REG_MON_CFG, PK_MON_CFG(12, 0));
   Controller&     ctrl = h.ctrl();
@@ -584,9 +557,9 @@ int test_errors_exact(const TestArgs& args) {
 
   // Read injections: illegal pairs, bubbles and EDC changes
   std::array<uint32_t, kRxLanes> before{};
-  std::map<uint32_t, ReadPlan>   plans;
+  std::map<uint32_t, PairPlan>   plans;
   for (int i = 0; i < kAddresses; ++i) {
-    ReadPlan plan;
+    PairPlan plan;
     int      count = static_cast<int>(rng() % 4);
     for (int n = 0; n < count; ++n) {
       int kind = static_cast<int>(rng() % 4);
@@ -624,7 +597,7 @@ int test_errors_exact(const TestArgs& args) {
     if (!top.dram_cmd_valid || top.dram_cmd_op != kOpRd) return;
     auto it = plans.find(top.dram_cmd_addr);
     if (it != plans.end())
-      inject_pairs(h, 40 * (static_cast<int64_t>(h.now()) + h.timing().rl), it->second);
+      h.inject_pairs(40 * (static_cast<int64_t>(h.now()) + h.timing().rl), it->second);
   });
   ctrl.read_hook = [&](const ReadReturn& ret) {
     auto it = plans.find(ret.addr);
@@ -654,10 +627,10 @@ int test_errors_exact(const TestArgs& args) {
     Symbols  edc   = tlm::encode_lane(code.edc_word(&sent[it->first][kGroupDq * group]));
     int      value = code.pair_value(edc[2 * pair], edc[2 * pair + 1]);
     int      other = (value + 1 + static_cast<int>(rng() % 7)) & 7;
-    ReadPlan plan;
+    PairPlan plan;
     plan.pairs[{lane, pair}] = {code.pair_first(other), code.pair_second(other)};
     int64_t ui = 40 * (static_cast<int64_t>(h.now()) + h.timing().wl + h.timing().wcrcl);
-    inject_pairs(h, ui, plan);
+    h.inject_pairs(ui, plan);
     tally.monitor.crc_write_fail(group, h.now());
   });
   for (const auto& entry : sent) ctrl.write(entry.first, entry.second);
@@ -683,7 +656,7 @@ int test_errors_exact(const TestArgs& args) {
 // reset_mid_traffic
 // ============================================================================
 int test_reset_mid_traffic(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   bring_up(h);
   Controller& ctrl      = h.ctrl();
   ctrl.config().traffic = true;
@@ -750,7 +723,7 @@ int test_reset_mid_traffic(const TestArgs& args) {
 // random_init
 // ============================================================================
 int test_random_init(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   h.reset();
   uint32_t id = h.apb().rd(PK_REG_ID);
   h.check(id == PK_ID_VALUE, "random_init: ID 0x%08x", id);
@@ -773,7 +746,7 @@ int test_random_init(const TestArgs& args) {
 // min_wrlat
 // ============================================================================
 int test_min_wrlat(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   for (int delay = 1; delay <= 8; ++delay) {
     SliceTiming& timing = h.timing();
     timing.cmd_delay    = delay;
@@ -804,7 +777,7 @@ int test_min_wrlat(const TestArgs& args) {
 // A tracking window granted one clock after a WR swaps new EDC settings in
 // only after the WR's CRC word has been compared.
 int test_edc_busy(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   bring_up(h);
   Apb&        apb  = h.apb();
   Controller& ctrl = h.ctrl();
@@ -877,51 +850,28 @@ bool train(Harness& h, const char* test, uint64_t* clocks = nullptr) {
   return h.train(test, kTrainLimit + 100000, kTrainLimit + 20000, clocks);
 }
 
-// Every lane against the channel's analytic centres, figures printed. The
-// accuracy target is 2 steps and 2 codes. Tests aimed at other behaviour
-// check thresholds against a looser bound.
-constexpr double kTargetSteps = 2.0;
-constexpr double kTargetCodes = 2.0;
+// Every lane against the channel's analytic centres, figures printed. Tests
+// aimed at other behaviour check thresholds against a looser bound.
 constexpr double kSanityCodes = 4.0;
 
 void check_accuracy(Harness& h, uint32_t skip_lanes, const char* test,
                     double codes = kTargetCodes) {
   Apb&     apb       = h.apb();
-  int      gate      = h.restored_gate();
-  int      rl        = h.timing().rl;
   uint32_t pass      = apb.rd(PK_REG_LANE_PASS);
   int      min_width = static_cast<int>((apb.rd(PK_REG_SWEEP) >> 12) & 0xFF);
-  h.note("%s: gate %d, LANE_PASS 0x%05x, LANE_DEAD 0x%05x", test, gate, pass,
+  h.note("%s: gate %d, LANE_PASS 0x%05x, LANE_DEAD 0x%05x", test, h.restored_gate(), pass,
          apb.rd(PK_REG_LANE_DEAD));
   h.note("%s: lane  read phase (centre)   upper (centre)  lower (centre)  write phase (centre)",
          test);
-  for (int lane = 0; lane < kRxLanes; ++lane) {
-    uint32_t live_rx = apb.lane_rd(lane, PK_LN_LIVE_RX);
-    int      phase   = PK_LN_RX_PHASE(live_rx);
-    int      upper   = PK_LN_RX_UPPER(live_rx);
-    int      lower   = PK_LN_RX_LOWER(live_rx);
-    double   c_phase = h.channel().read_phase_centre(lane, rl, gate);
-    double   c_upper = h.channel().upper_centre(lane);
-    double   c_lower = h.channel().lower_centre(lane);
-    int      write   = 0;
-    double   c_write = 0.0;
-    if (lane < kTxLanes) {
-      write   = PK_LN_TX_PHASE(apb.lane_rd(lane, PK_LN_LIVE_TX));
-      c_write = h.channel().write_phase_centre(lane);
-    }
+  auto lane_figures = [&](int lane, const TrainedError& error) {
+    const auto& live    = error.live[lane];
+    const auto& centre  = error.centre[lane];
+    int         phase   = live[kReadPhase];
+    double      c_phase = centre[kReadPhase];
     h.note("%s: %4d  %5d (%7.1f)  %5d (%6.1f)  %5d (%6.1f)  %5d (%7.1f)", test, lane, phase,
-           c_phase, upper, c_upper, lower, c_lower, write, c_write);
-    if ((skip_lanes >> lane) & 1u) continue;
-    h.check(std::fabs(phase - c_phase) <= kTargetSteps, "%s: lane %d read phase %d, centre %.1f",
-            test, lane, phase, c_phase);
-    h.check(std::fabs(upper - c_upper) <= codes, "%s: lane %d upper threshold %d, centre %.1f",
-            test, lane, upper, c_upper);
-    h.check(std::fabs(lower - c_lower) <= codes, "%s: lane %d lower threshold %d, centre %.1f",
-            test, lane, lower, c_lower);
-    if (lane < kTxLanes) {
-      h.check(std::fabs(write - c_write) <= kTargetSteps, "%s: lane %d write phase %d, centre %.1f",
-              test, lane, write, c_write);
-    }
+           c_phase, live[kUpperCode], centre[kUpperCode], live[kLowerCode], centre[kLowerCode],
+           live[kWritePhase], centre[kWritePhase]);
+    if ((skip_lanes >> lane) & 1u) return;
     h.check((pass >> lane) & 1u, "%s: lane %d not in LANE_PASS", test, lane);
 
     // Reported edges and the centre chosen between them
@@ -942,7 +892,8 @@ void check_accuracy(Harness& h, uint32_t skip_lanes, const char* test,
     h.check(decision.pass && phase >= decision.centre_lo - 1 && phase <= decision.centre_hi + 1,
             "%s: lane %d read phase %d not the centre of its reported run %d..%d", test, lane,
             phase, first, last);
-  }
+  };
+  h.check_trained(test, ((1u << kRxLanes) - 1) & ~skip_lanes, kTargetSteps, codes, lane_figures);
 }
 
 void traffic_after_training(Harness& h, uint64_t clocks) {
@@ -958,7 +909,7 @@ void traffic_after_training(Harness& h, uint64_t clocks) {
 }
 
 int test_train_accuracy(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   h.reset();
   h.program_timing();
   h.disable_tracking();
@@ -976,7 +927,7 @@ int test_train_accuracy(const TestArgs& args) {
 }
 
 int test_dead_lane(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   int     dead = static_cast<int>(args.seed % kDqLanes);
   h.channel().set_closed(dead, true);
   h.reset();
@@ -1031,7 +982,7 @@ int test_dead_lane(const TestArgs& args) {
 }
 
 int test_train_restart(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   h.reset();
   h.program_timing();
   h.disable_tracking();
@@ -1094,7 +1045,7 @@ int test_train_restart(const TestArgs& args) {
 }
 
 int test_refresh_during_training(const TestArgs& args) {
-  Harness h(base_config(args));
+  Harness h(HarnessConfig::seeded(args.seed));
   h.reset();
   h.program_timing();
   h.disable_tracking();
@@ -1147,7 +1098,7 @@ int test_refresh_during_training(const TestArgs& args) {
 }
 
 int test_write_wrap(const TestArgs& args) {
-  Harness         h(base_config(args));
+  Harness         h(HarnessConfig::seeded(args.seed));
   std::mt19937_64 rng(args.seed * 131 + 17);
 
   // Write eye centres within a few steps of a TX PI wrap on every other lane

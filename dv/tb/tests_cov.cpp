@@ -42,13 +42,10 @@ int find_command(Harness& h, int op, int64_t from, int64_t to) {
 
 // Target 1 on the passed lanes, with the worst error of each kind printed
 void check_target(Harness& h, uint32_t pass, const char* test, const char* what) {
-  TrainedError error = h.trained_error(pass);
+  TrainedError error = h.check_trained(test, pass);
   h.note("%s: %s, read phase %.2f, write phase %.2f, upper %.2f, lower %.2f", test, what,
          error.worst[kReadPhase], error.worst[kWritePhase], error.worst[kUpperCode],
          error.worst[kLowerCode]);
-  h.check(error.worst[kReadPhase] <= kTargetSteps && error.worst[kWritePhase] <= kTargetSteps &&
-              error.worst[kUpperCode] <= kTargetCodes && error.worst[kLowerCode] <= kTargetCodes,
-          "%s: %s off the centre by more than 2 steps or codes", test, what);
 }
 
 // DRAM clocks of the controller's REF, from the DFI inputs it drives
@@ -100,7 +97,7 @@ void check_ref_end(Harness& h, const ControllerRefs& refs, int64_t fall, const c
 // point, so the window still ends with every point scanned once after it.
 int test_eye_scan_command(const TestArgs& args) {
   const char* test = "eye_scan_command";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   if (!train_from_reset(h, test)) return h.errors();
   Apb&        apb   = h.apb();
@@ -204,7 +201,7 @@ int test_eye_scan_command(const TestArgs& args) {
 // request raised after the retrain is refused at its grant.
 int test_eye_scan_late_dead(const TestArgs& args) {
   const char* test = "eye_scan_late_dead";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   if (!train_from_reset(h, test)) return h.errors();
   Apb&        apb  = h.apb();
@@ -344,7 +341,7 @@ LaneRestore open_setting(Harness& h, std::mt19937_64& rng, int lane) {
 
 int test_update_deadline_write(const TestArgs& args) {
   const char*     test = "update_deadline_write";
-  Harness         h(eye_config(args));
+  Harness         h(HarnessConfig::seeded(args.seed));
   EyeWatch        watch(h);
   Apb&            apb  = h.apb();
   Controller&     ctrl = h.ctrl();
@@ -615,7 +612,7 @@ void check_stored(Harness& h, const EyeMap& old_map, const EyeMap& map, const Sc
 // progress is not stored.
 int test_eye_scan_abort_point(const TestArgs& args) {
   const char* test = "eye_scan_abort_point";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   if (!train_from_reset(h, test)) return h.errors();
   Apb&      apb    = h.apb();
@@ -672,7 +669,7 @@ int test_eye_scan_abort_point(const TestArgs& args) {
 // then an abort inside one of those waits.
 int test_eye_scan_settle(const TestArgs& args) {
   const char*  test = "eye_scan_settle";
-  Harness      h(eye_config(args));
+  Harness      h(HarnessConfig::seeded(args.seed));
   EyeWatch     watch(h);
   SliceTiming& t = h.timing();
   t.cmd_delay    = 1;
@@ -743,7 +740,7 @@ int test_eye_scan_settle(const TestArgs& args) {
 // to bring a read eye down to that phase.
 int test_eye_scan_low_phase(const TestArgs& args) {
   const char* test = "eye_scan_low_phase";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   const int   lane = static_cast<int>((args.seed * 5 + 3) % kRxLanes);
   h.channel().set_rx_skew(lane, 12.0 / 64.0 - 0.5);
@@ -800,7 +797,7 @@ int test_eye_scan_low_phase(const TestArgs& args) {
 // and the first results return before the last RDTR of the point is issued.
 int test_eye_scan_refresh(const TestArgs& args) {
   const char*    test = "eye_scan_refresh";
-  Harness        h(eye_config(args));
+  Harness        h(HarnessConfig::seeded(args.seed));
   EyeWatch       watch(h);
   ControllerRefs refs(h);
   SliceTiming&   t = h.timing();
@@ -839,7 +836,7 @@ int test_eye_scan_refresh(const TestArgs& args) {
 // training still ends with dfi_init_complete and TRAIN_DONE.
 int test_train_all_dead(const TestArgs& args) {
   const char* test = "train_all_dead";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   Apb&        apb = h.apb();
   for (int lane = 0; lane < kRxLanes; ++lane) h.channel().set_closed(lane, true);
   h.set_eye_mask(kAllLanes);
@@ -919,7 +916,7 @@ int test_train_all_dead(const TestArgs& args) {
 // clocks and one retrain.
 int test_eye_scan_ref_end(const TestArgs& args) {
   const char*    test = "eye_scan_ref_end";
-  Harness        h(eye_config(args));
+  Harness        h(HarnessConfig::seeded(args.seed));
   EyeWatch       watch(h);
   ControllerRefs refs(h);
   SliceTiming&   t = h.timing();
@@ -1039,7 +1036,7 @@ void set_late_grants(Harness& h) {
 // controller's next REF and granted inside that gap.
 int test_retrain_in_gap(const TestArgs& args) {
   const char*    test = "retrain_in_gap";
-  Harness        h(eye_config(args));
+  Harness        h(HarnessConfig::seeded(args.seed));
   EyeWatch       watch(h);
   ControllerRefs refs(h);
   Apb&           apb = h.apb();
@@ -1094,7 +1091,7 @@ int test_retrain_in_gap(const TestArgs& args) {
 // the codes after the scan can be compared with the live settings.
 int test_eye_scan_in_gap(const TestArgs& args) {
   const char*    test = "eye_scan_in_gap";
-  Harness        h(eye_config(args));
+  Harness        h(HarnessConfig::seeded(args.seed));
   EyeWatch       watch(h);
   ControllerRefs refs(h);
   Apb&           apb  = h.apb();
@@ -1197,47 +1194,47 @@ int test_eye_scan_in_gap(const TestArgs& args) {
 // the latencies at the DRAM as programmed.
 int test_cmd_in_init_step(const TestArgs& args) {
   const char* test = "cmd_in_init_step";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   Apb&        apb  = h.apb();
   Controller& ctrl = h.ctrl();
   h.reset();
   h.program_timing();
   h.disable_tracking();
   apb.wr(PK_REG_IRQ_ENABLE, PK_IRQ_PROTO | PK_IRQ_TRAIN_DONE);
-  h.set_watchdog(600000);
 
   const uint32_t kSeed  = (static_cast<uint32_t>(kMrAggSeed) << 16) | 0x5A5Au;
   const int      kFlood = 64;
   size_t         mark   = h.dram().commands().size();
   uint64_t       start  = h.now();
-  apb.wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
-  for (int i = 0; i < kFlood; ++i) {
-    ctrl.raw_command(kOpMrw, kSeed);
-    h.tick();
-  }
-  h.run(static_cast<uint64_t>(h.timing().dfi_to_dram()) + 2);
+  auto           flood  = [&] {
+    for (int i = 0; i < kFlood; ++i) {
+      ctrl.raw_command(kOpMrw, kSeed);
+      h.tick();
+    }
+    h.run(static_cast<uint64_t>(h.timing().dfi_to_dram()) + 2);
 
-  // The flood and the slice's own mode-register writes on the DRAM port
-  int                  passed = 0;
-  std::vector<int64_t> slice_mrw;
-  for (size_t i = mark; i < h.dram().commands().size(); ++i) {
-    const DramCommand& command = h.dram().commands()[i];
-    if (command.op != kOpMrw) continue;
-    if (command.addr == kSeed) ++passed;
-    else slice_mrw.push_back(command.clock);
-  }
-  int64_t first = passed > 0 ? static_cast<int64_t>(start) + h.timing().dfi_to_dram() : -1;
-  std::string line;
-  for (int64_t clock : slice_mrw) line += " " + std::to_string(clock);
-  h.note("%s: %d of %d controller MRW on the DRAM port from about %lld, slice MRW at%s", test,
-         passed, kFlood, static_cast<long long>(first), line.c_str());
-  h.check(passed == kFlood, "%s: %d of %d controller MRW passed to the DRAM", test, passed,
-          kFlood);
+    // The flood and the slice's own mode-register writes on the DRAM port
+    int                  passed = 0;
+    std::vector<int64_t> slice_mrw;
+    for (size_t i = mark; i < h.dram().commands().size(); ++i) {
+      const DramCommand& command = h.dram().commands()[i];
+      if (command.op != kOpMrw) continue;
+      if (command.addr == kSeed) ++passed;
+      else slice_mrw.push_back(command.clock);
+    }
+    int64_t first = passed > 0 ? static_cast<int64_t>(start) + h.timing().dfi_to_dram() : -1;
+    std::string line;
+    for (int64_t clock : slice_mrw) line += " " + std::to_string(clock);
+    h.note("%s: %d of %d controller MRW on the DRAM port from about %lld, slice MRW at%s", test,
+           passed, kFlood, static_cast<long long>(first), line.c_str());
+    h.check(passed == kFlood, "%s: %d of %d controller MRW passed to the DRAM", test, passed,
+            kFlood);
+  };
 
-  bool done = h.run_until([&] { return h.init_complete(); }, 420000);
-  h.note("%s: training took %llu clocks", test, static_cast<unsigned long long>(h.now() - start));
-  if (!h.check(done, "%s: training not complete within 420,000 clocks", test)) return h.errors();
-  h.read_latency();
+  uint64_t clocks = 0;
+  bool     done   = h.train(test, 600000, 420000, &clocks, flood);
+  h.note("%s: training took %llu clocks", test, static_cast<unsigned long long>(clocks));
+  if (!done) return h.errors();
   uint32_t proto = apb.rd(PK_REG_PROTO);
   uint32_t irq   = apb.rd(PK_REG_IRQ_STATUS);
   h.note("%s: PROTO 0x%x, IRQ_STATUS 0x%03x, DRAM RL %d WL %d WCRCL %d", test, proto, irq,
@@ -1264,7 +1261,7 @@ int test_cmd_in_init_step(const TestArgs& args) {
 // step writes the mode registers between the slice's own REF.
 int test_restore_refresh(const TestArgs& args) {
   const char*  test = "restore_refresh";
-  Harness      h(eye_config(args));
+  Harness      h(HarnessConfig::seeded(args.seed));
   SliceTiming& t = h.timing();
   t.trefi        = 2;
   t.trfc         = 1;
@@ -1324,7 +1321,7 @@ int test_restore_refresh(const TestArgs& args) {
 // are probed as before.
 int test_cmd_in_tracker_gap(const TestArgs& args) {
   const char*    test = "cmd_in_tracker_gap";
-  Harness        h(eye_config(args));
+  Harness        h(HarnessConfig::seeded(args.seed));
   ControllerRefs refs(h);
   Apb&           apb  = h.apb();
   Controller&    ctrl = h.ctrl();

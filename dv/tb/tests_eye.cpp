@@ -32,7 +32,7 @@ using namespace eye;
 // Upper and then lower eye of one lane after training, under 70% traffic.
 int test_eye_scan(const TestArgs& args) {
   const char* test = "eye_scan";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   if (!train_from_reset(h, test)) return h.errors();
   Apb&        apb  = h.apb();
@@ -129,7 +129,7 @@ void check_abort_fall(Harness& h, const EyeWatch::Window& window, int64_t abort_
 
 int test_eye_scan_abort(const TestArgs& args) {
   const char* test = "eye_scan_abort";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   if (!train_from_reset(h, test)) return h.errors();
   Apb&        apb  = h.apb();
@@ -247,7 +247,7 @@ int test_eye_scan_abort(const TestArgs& args) {
 // request waits ends the next granted window without a scan.
 int test_eye_scan_denied(const TestArgs& args) {
   const char* test = "eye_scan_denied";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   if (!train_from_reset(h, test)) return h.errors();
   Apb&        apb  = h.apb();
@@ -424,7 +424,7 @@ void check_refused(Harness& h, EyeWatch& watch, uint32_t cfg, const EyeMap* old_
 
 int test_eye_scan_dead_lane(const TestArgs& args) {
   const char* test = "eye_scan_dead_lane";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   int         dead = static_cast<int>((args.seed * 3) % kDqLanes);
   h.channel().set_closed(dead, true);
@@ -496,7 +496,7 @@ int test_eye_scan_dead_lane(const TestArgs& args) {
 // waits and is raised once the retrain has ended.
 int test_eye_scan_training(const TestArgs& args) {
   const char* test = "eye_scan_training";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   Apb&        apb  = h.apb();
   Controller& ctrl = h.ctrl();
@@ -740,7 +740,7 @@ void check_forced(Harness& h, const EyeMap& map, const ScanModel& model, int for
 
 int test_aggressor_victim(const TestArgs& args) {
   const char* test = "aggressor_victim";
-  Harness     h(eye_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   EyeWatch    watch(h);
   Apb&        apb    = h.apb();
   int         victim = static_cast<int>((args.seed * 5 + 2) % kDqLanes);

@@ -30,13 +30,6 @@ constexpr int      kResetWrite = 512;
 constexpr uint64_t kTrainLimit = 400000;
 constexpr int      kOffsetStep = 2;
 
-HarnessConfig base_config(const TestArgs& args) {
-  HarnessConfig config;
-  config.seed         = args.seed;
-  config.channel.seed = args.seed;
-  return config;
-}
-
 // ============================================================================
 // Register map
 // ============================================================================
@@ -158,7 +151,7 @@ bool afe_at_reset(const AfeCodes& codes, uint32_t term) {
 // stay quiet apart from the slice's own REF.
 int test_reg_reset(const TestArgs& args) {
   const char* test = "reg_reset";
-  Harness     h(base_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   Apb&        apb = h.apb();
 
   // Ports while idle
@@ -242,7 +235,7 @@ int test_reg_reset(const TestArgs& args) {
 // publishes the latencies with dfi_init_complete.
 int test_latency_reset(const TestArgs& args) {
   const char* test = "latency_reset";
-  Harness     h(base_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   Apb&        apb = h.apb();
   h.reset();
   uint64_t released = h.now();
@@ -277,7 +270,7 @@ int test_latency_reset(const TestArgs& args) {
 // ============================================================================
 int test_reg_access(const TestArgs& args) {
   const char*     test = "reg_access";
-  Harness         h(base_config(args));
+  Harness         h(HarnessConfig::seeded(args.seed));
   Apb&            apb = h.apb();
   std::mt19937_64 rng(args.seed * 977 + 3);
   h.reset();
@@ -550,7 +543,7 @@ void check_trained(Harness& h, const char* test) {
   uint32_t dead = apb.rd(PK_REG_LANE_DEAD);
   h.check((pass | dead) == kAllTerm && (pass & dead) == 0,
           "%s: LANE_PASS 0x%05x and LANE_DEAD 0x%05x do not split the lanes", test, pass, dead);
-  TrainedError error = h.trained_error(pass);
+  TrainedError error = h.check_trained(test, pass);
   for (int lane = 0; lane < kRxLanes; ++lane) {
     if ((pass >> lane) & 1u) continue;
     const std::array<double, kSettingKinds>& off = error.lane[lane];
@@ -562,12 +555,6 @@ void check_trained(Harness& h, const char* test) {
   }
   double worst_phase = std::max(error.worst[kReadPhase], error.worst[kWritePhase]);
   double worst_code  = std::max(error.worst[kUpperCode], error.worst[kLowerCode]);
-  h.check(worst_phase <= 2.0, "%s: lane %d read phase %.2f, lane %d write phase %.2f steps from "
-          "the centre", test, error.worst_lane[kReadPhase], error.worst[kReadPhase],
-          error.worst_lane[kWritePhase], error.worst[kWritePhase]);
-  h.check(worst_code <= 2.0, "%s: lane %d upper threshold %.2f, lane %d lower threshold %.2f "
-          "codes from the centre", test, error.worst_lane[kUpperCode], error.worst[kUpperCode],
-          error.worst_lane[kLowerCode], error.worst[kLowerCode]);
   h.note("%s: gate %d, LANE_PASS 0x%05x, LANE_DEAD 0x%05x, passing lanes' largest phase error "
          "%.2f steps, threshold error %.2f codes",
          test, h.restored_gate(), pass, dead, worst_phase, worst_code);
@@ -578,7 +565,7 @@ void check_trained(Harness& h, const char* test) {
 // ============================================================================
 int test_reg_term(const TestArgs& args) {
   const char*     test = "reg_term";
-  Harness         h(base_config(args));
+  Harness         h(HarnessConfig::seeded(args.seed));
   Apb&            apb = h.apb();
   std::mt19937_64 rng(args.seed * 7919 + 11);
   h.reset();
@@ -637,7 +624,7 @@ int test_reg_term(const TestArgs& args) {
 // abandoned, and training still completes.
 int test_cmd_in_training(const TestArgs& args) {
   const char* test = "cmd_in_training";
-  Harness     h(base_config(args));
+  Harness     h(HarnessConfig::seeded(args.seed));
   Apb&        apb  = h.apb();
   Controller& ctrl = h.ctrl();
   h.reset();

@@ -25,8 +25,6 @@ constexpr uint32_t kAllRx       = (1u << kRxLanes) - 1;
 constexpr uint32_t kAllTx       = (1u << kTxLanes) - 1;
 constexpr uint32_t kIrqAll      = 0x7FFu;
 constexpr double   kTrackLimit  = 3.0;  // steps and codes from the centre
-constexpr double   kTrainSteps  = 2.0;
-constexpr double   kTrainCodes  = 2.0;
 constexpr uint64_t kTrainLimit  = 400000;
 constexpr int64_t  kSampleEvery = 1000;
 constexpr int      kReportLimit = 8;  // violations printed one by one
@@ -68,10 +66,8 @@ struct Bench {
   }
 
   static HarnessConfig config(const TestArgs& args) {
-    HarnessConfig config;
-    config.seed         = args.seed;
-    config.channel.seed = args.seed;
-    config.watchdog     = 1000000;
+    HarnessConfig config = HarnessConfig::seeded(args.seed);
+    config.watchdog      = 1000000;
     return config;
   }
 
@@ -161,13 +157,7 @@ bool bring_up(Bench& b, const LatencySet& set, const char* test, uint64_t* clock
 void check_trained(Bench& b, const char* test) {
   uint32_t pass = apb(b).rd(PK_REG_LANE_PASS);
   b.h.check(pass == kAllRx, "%s: LANE_PASS 0x%05x after training", test, pass);
-  TrainedError error = b.h.trained_error(kAllRx);
-  for (int kind = 0; kind < kKinds; ++kind) {
-    double limit = (kind == kRead || kind == kWrite) ? kTrainSteps : kTrainCodes;
-    b.h.check(error.worst[kind] <= limit,
-              "%s: lane %d trained %s %.2f from the centre, target %.0f", test,
-              error.worst_lane[kind], kKindName[kind], error.worst[kind], limit);
-  }
+  TrainedError error = b.h.check_trained(test, kAllRx);
   b.h.note("%s: training error, read phase %.2f, write phase %.2f, upper %.2f, lower %.2f", test,
            error.worst[kRead], error.worst[kWrite], error.worst[kUpper], error.worst[kLower]);
 }
@@ -363,19 +353,23 @@ void check_quiet_irq(Bench& b, const char* test) {
   b.h.check((irq & wrong) == 0, "%s: IRQ_STATUS 0x%03x", test, irq);
 }
 
-// Train, drift, track and judge every setting
-int run_track_drift(const TestArgs& args, const LatencySet& set, int64_t clocks,
-                    const char* test) {
-  Bench b(args);
-  if (!bring_up(b, set, test)) return b.h.errors();
-  b.h.note("%s: CMD_DELAY %d, RL %d, WL %d, WCRCL %d, tREFI %d, tRFC %d", test, set.cmd_delay,
-           set.rl, set.wl, set.wcrcl, b.h.timing().trefi, b.h.timing().trfc);
+// Drift, track and judge every setting
+void drift_and_judge(Bench& b, int64_t clocks, const char* test) {
   plan_drift(b, clocks);
   Figures f;
   Counts  before = b.counts();
   track(b, clocks, Judge(), f, test);
   report(b, f, before, test);
   check_quiet_irq(b, test);
+}
+
+int run_track_drift(const TestArgs& args, const LatencySet& set, int64_t clocks,
+                    const char* test) {
+  Bench b(args);
+  if (!bring_up(b, set, test)) return b.h.errors();
+  b.h.note("%s: CMD_DELAY %d, RL %d, WL %d, WCRCL %d, tREFI %d, tRFC %d", test, set.cmd_delay,
+           set.rl, set.wl, set.wcrcl, b.h.timing().trefi, b.h.timing().trfc);
+  drift_and_judge(b, clocks, test);
   b.h.finish();
   return b.h.errors();
 }
@@ -415,12 +409,7 @@ int test_train_latency(const TestArgs& args) {
       b.h.check(clocks <= kTrainLimit, "train_latency: training took %llu clocks",
                 static_cast<unsigned long long>(clocks));
       check_trained(b, "train_latency");
-      plan_drift(b, 120000);
-      Figures f;
-      Counts  before = b.counts();
-      track(b, 120000, Judge(), f, "train_latency");
-      report(b, f, before, "train_latency");
-      check_quiet_irq(b, "train_latency");
+      drift_and_judge(b, 120000, "train_latency");
     }
     b.h.finish();
     errors += b.h.errors();
@@ -497,13 +486,7 @@ int test_track_restore(const TestArgs& args) {
   for (uint32_t i = 0; i < 16; ++i) ctrl.read(0x200000u + 64u * i);
   ctrl.drain();
 
-  const int64_t clocks = 150000;
-  plan_drift(b, clocks);
-  Figures f;
-  Counts  before = b.counts();
-  track(b, clocks, Judge(), f, test);
-  report(b, f, before, test);
-  check_quiet_irq(b, test);
+  drift_and_judge(b, 150000, test);
   b.h.finish();
   return b.h.errors();
 }

@@ -392,10 +392,6 @@ class MonitorRef {
 // ============================================================================
 // Error injection
 // ============================================================================
-struct PairPlan {
-  std::map<std::pair<int, int>, std::pair<uint8_t, uint8_t>> pairs;  // (lane, pair) -> codes
-};
-
 // Places planned pairs into controller reads and corrupts returned write CRC
 // words through the channel, and checks each such burst against the codec
 // model. Errors reach the monitor reference at the clock the controller sees
@@ -431,7 +427,6 @@ class Injector {
   void step();
   bool read_hook(const ReadReturn& ret);
   bool settled_open(const ReadReturn& ret) const;
-  void inject(int64_t dram_ui, const PairPlan& plan);
 
   Harness&                          h_;
   Watch&                            watch_;
@@ -440,17 +435,6 @@ class Injector {
   std::map<int64_t, tlm::BurstDecode> planned_;       // DRAM clock of the RD
   std::multimap<int64_t, int>       write_events_;  // event clock, group
 };
-
-void Injector::inject(int64_t dram_ui, const PairPlan& plan) {
-  for (const auto& entry : plan.pairs) {
-    int     lane = entry.first.first, pair = entry.first.second;
-    int     pi   = h_.codes().rx_pi[lane];
-    int64_t n0   = h_.channel().rx_sample_of(lane, dram_ui + 2 * pair, pi);
-    int64_t n1   = h_.channel().rx_sample_of(lane, dram_ui + 2 * pair + 1, pi);
-    h_.channel().inject_rx(lane, n0, entry.second.first);
-    h_.channel().inject_rx(lane, n1, entry.second.second);
-  }
-}
 
 void Injector::step() {
   if (h_.in_reset()) return;
@@ -462,12 +446,9 @@ void Injector::step() {
     uint32_t addr = top.dram_cmd_addr;
     if (read_plan(clock, addr, plan) && !plan.pairs.empty()) {
       std::array<Symbols, kRxLanes> rx = tlm::read_symbols(h_.dram().read_memory(addr));
-      for (const auto& entry : plan.pairs) {
-        rx[entry.first.first][2 * entry.first.second]     = entry.second.first;
-        rx[entry.first.first][2 * entry.first.second + 1] = entry.second.second;
-      }
+      plan.apply(rx);
       planned_[clock] = tlm::decode_burst(rx);
-      inject(40 * (clock + h_.timing().rl), plan);
+      h_.inject_pairs(40 * (clock + h_.timing().rl), plan);
       ++reads_injected;
     }
   }
@@ -486,7 +467,7 @@ void Injector::step() {
       PairPlan        plan;
       plan.pairs[{lane, pair}] = {code.pair_first(other), code.pair_second(other)};
       const SliceTiming& t     = h_.timing();
-      inject(40 * (clock + t.wl + t.wcrcl), plan);
+      h_.inject_pairs(40 * (clock + t.wl + t.wcrcl), plan);
       write_events_.emplace(write_event(clock), group);
       ++writes_injected;
     }
@@ -577,16 +558,12 @@ bool Injector::read_hook(const ReadReturn& given) {
 // ============================================================================
 // Bench
 // ============================================================================
-HarnessConfig upd_config(const TestArgs& args) {
-  HarnessConfig config;
-  config.seed         = args.seed;
-  config.channel.seed = args.seed;
-  return config;
-}
-
 struct Bench {
   explicit Bench(const TestArgs& args)
-      : h(upd_config(args)), watch(h), inject(h, watch, ref), rng(args.seed * 7919 + 11) {}
+      : h(HarnessConfig::seeded(args.seed)),
+        watch(h),
+        inject(h, watch, ref),
+        rng(args.seed * 7919 + 11) {}
 
   Harness         h;
   Watch           watch;
