@@ -30,7 +30,8 @@ DV_SRCS    := $(DV_MODELS) \
               $(DV_TB)/tlm.cpp $(DV_TB)/tests.cpp $(DV_TB)/tests_upd.cpp \
               $(DV_TB)/tests_trk.cpp $(DV_TB)/tests_eye.cpp \
               $(DV_TB)/tests_reg.cpp $(DV_TB)/tests_cov.cpp \
-              $(DV_TB)/tests_mut.cpp \
+              $(DV_TB)/tests_mut.cpp $(DV_TB)/tests_ref.cpp \
+              $(DV_TB)/tests_hold.cpp \
               $(DV_TB)/main.cpp
 DV_HDRS    := $(wildcard $(DV_TB)/*.h) sw/pk_regs.h
 # The port checker, the tracker's checker, the simulation copies of the
@@ -52,6 +53,8 @@ include dv/tb/tests_eye.mk
 include dv/tb/tests_reg.mk
 include dv/tb/tests_cov.mk
 include dv/tb/tests_mut.mk
+include dv/tb/tests_ref.mk
+include dv/tb/tests_hold.mk
 
 DV_TESTS ?= \
   models.1 \
@@ -78,7 +81,9 @@ DV_TESTS ?= \
   $(DV_TESTS_EYE) \
   $(DV_TESTS_REG) \
   $(DV_TESTS_COV) \
-  $(DV_TESTS_MUT)
+  $(DV_TESTS_MUT) \
+  $(DV_TESTS_REF) \
+  $(DV_TESTS_HOLD)
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -157,12 +162,17 @@ DV_LOGS    := $(DV_BUILD)/logs
 DV_STATUS  := $(addprefix $(DV_RESULTS)/,$(addsuffix .status,$(DV_TESTS)))
 
 # The longest runs start first, so that a parallel run does not end on one
-# of them. The rest keep the order of the list.
-DV_LONG    ?= track_drift.2 track_drift.3 eye_scan.1 eye_scan.2 both_eyes_closed.1 \
-              eye_scan_abort.1 train_latency.1 track_range.1 aggressor_victim.1 \
-              track_drift.1 eye_scan_settle.1 eye_scan_training.1 eye_scan_refresh.1 \
-              track_drift_max.1 eye_scan_denied.1 update_cost.1 update_cost_rl16.1 \
-              train_restart.1
+# of them. The rest keep the order of the list. Coverage runs the same list
+# on its slower model, so the order follows the longer of the two times,
+# and every run that takes over a minute in either is named.
+DV_LONG    ?= eye_scan.1 eye_scan.2 eye_scan_abort.1 track_drift.1 both_eyes_closed.1 \
+              track_drift.2 track_drift.3 eye_scan_settle.1 train_latency.1 \
+              track_range.1 aggressor_victim.1 eye_scan_refresh.1 eye_scan_training.1 \
+              eye_scan_denied.1 track_retrain_hold.1 track_retrain_hold.2 \
+              update_cost_rl16.1 eye_scan_command.1 update_cost.1 track_drift_max.1 \
+              eye_scan_low_phase.1 eye_scan_in_gap.1 dead_lane_alarm.1 train_restart.1 \
+              track_restore.1 escalation.1 probe_in_delay.1 track_wrap.1 \
+              probe_then_rdtr.1 gap_last_restore.1
 DV_ORDER   := $(addprefix $(DV_RESULTS)/,$(addsuffix .status, \
                 $(foreach run,$(DV_LONG),$(filter $(run),$(DV_TESTS))) \
                 $(filter-out $(DV_LONG),$(DV_TESTS))))

@@ -45,6 +45,8 @@ void Controller::on_reset() {
   dropped_        = false;
   ref_with_ack_   = false;
   window_open_    = false;
+  init_seen_      = false;
+  ref_owed_       = false;
 }
 
 Burst Controller::random_burst() {
@@ -223,6 +225,10 @@ void Controller::step() {
     reserve_.erase(reserve_.begin());
 
   if (harness_.init_complete()) before_init_ok_ = false;
+  if (harness_.init_complete() && !init_seen_) {
+    init_seen_ = true;
+    ref_owed_  = config_.refresh_first;
+  }
   if (raw_pending_) {
     raw_pending_      = false;
     before_init_ok_   = true;
@@ -246,7 +252,8 @@ void Controller::step() {
 
   // Refresh first, every tREFI
   const SliceTiming& timing = harness_.timing();
-  if (config_.refresh && (last_ref_ < 0 || clock >= last_ref_ + timing.trefi)) {
+  if (config_.refresh && (last_ref_ < 0 || clock >= last_ref_ + timing.trefi || ref_owed_)) {
+    ref_owed_ = false;
     issue(kOpRef, 0, nullptr, clock);
     ++busy_clocks_;
     return;
@@ -438,6 +445,10 @@ void Controller::handle_update(int64_t clock) {
                (last_ref_ < 0 || clock >= last_ref_ + harness_.timing().trefi);
         ref_with_ack_ = give;
         break;
+      case Grant::RefreshDue:
+        give = clock >= gap_until_ &&
+               (last_ref_ < 0 || clock >= last_ref_ + harness_.timing().trefi);
+        break;
       case Grant::Deny:
       case Grant::AfterWithdraw:
         break;
@@ -478,6 +489,7 @@ void Controller::handle_update(int64_t clock) {
       ack_            = false;
       granting_       = false;
       window_.release = clock;
+      if (window_.granted && window_.type != 0) ref_owed_ = config_.refresh_first;
       if (!window_.granted && window_open_) {
         windows_.push_back(window_);
         window_open_ = false;

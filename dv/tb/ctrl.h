@@ -26,7 +26,8 @@ enum class Grant {
   AtTimeout,      // in the clock the response timeout expires
   AfterWithdraw,  // in the first clock after a withdrawal, a rule break
   AfterWrite,     // a WR in the clock the request is seen, the grant next
-  WithRefresh     // in the clock of the controller's next REF, a rule break
+  WithRefresh,    // in the clock of the controller's next REF, a rule break
+  RefreshDue      // in the clock its next REF is due, leaving that REF to the slice
 };
 
 struct CtrlConfig {
@@ -36,6 +37,7 @@ struct CtrlConfig {
   double read_share       = 0.5;
   int    addresses        = 256;
   bool   refresh          = true;  // REF every tREFI
+  bool   refresh_first    = false;  // REF first when the slice returns the bus
   Grant  grant            = Grant::Prompt;
   int    grant_delay      = 4;
   int    release          = 0;  // clocks from the request falling to ack low
@@ -173,6 +175,8 @@ class Controller {
   int64_t                               gap_until_      = -1;
   bool                                  raw_pending_    = false;
   bool                                  before_init_ok_ = false;
+  bool                                  init_seen_      = false;
+  bool                                  ref_owed_       = false;
   int                                   raw_op_         = 0;
   uint32_t                              raw_addr_       = 0;
 

@@ -86,10 +86,12 @@ void Dram::clock(int64_t clock, bool valid, int op, uint32_t addr) {
   if (config_.check_refresh && first_command_ >= 0 && !interval_flagged_) {
     int64_t base = last_refresh_ >= 0 ? last_refresh_ : first_command_;
     bool refresh_now = valid && op == kOpRef;
-    if (clock > base + 2 * int64_t(config_.trefi) && !refresh_now) {
+    int64_t limit = config_.refresh_limit > 0 ? int64_t(config_.refresh_limit)
+                                              : 2 * int64_t(config_.trefi);
+    if (clock > base + limit && !refresh_now) {
       std::ostringstream text;
-      text << "no REF since clock " << base << " (limit "
-           << 2 * config_.trefi << " clocks)";
+      text << "no REF since clock " << base << " (limit " << limit
+           << " clocks)";
       error(clock, DramError::RefreshInterval, text.str());
       interval_flagged_ = true;
     }

@@ -52,6 +52,7 @@ struct DramConfig {
   int      trefi         = 1024;
   int      trfc          = 160;
   bool     check_refresh = true;
+  int      refresh_limit = 0;  // clocks allowed between REFs, 0 for 2 x tREFI
   uint64_t fill_seed     = 0x9E3779B97F4A7C15ull;  // unwritten contents
 };
 
@@ -119,6 +120,7 @@ class Dram {
   void clear_memory() { memory_.clear(); }
   void set_refresh(int trefi, int trfc);
   void set_refresh_check(bool enable) { config_.check_refresh = enable; }
+  void set_refresh_limit(int clocks) { config_.refresh_limit = clocks; }
 
   void clock(int64_t clock, bool valid, int op, uint32_t addr);
 

@@ -28,9 +28,17 @@ int main(int argc, char** argv) {
 
   if (name.empty() || name == "list") {
     for (const auto& test : pk::tests()) std::printf("%s\n", test.name);
+    for (const auto& test : pk::ref_tests()) std::printf("%s\n", test.name);
+    for (const auto& test : pk::hold_tests()) std::printf("%s\n", test.name);
     return name.empty() ? 2 : 0;
   }
   const pk::TestInfo* test = pk::find_test(name);
+  for (const auto& entry : pk::ref_tests()) {
+    if (!test && name == entry.name) test = &entry;
+  }
+  for (const auto& entry : pk::hold_tests()) {
+    if (!test && name == entry.name) test = &entry;
+  }
   if (!test) {
     std::printf("FAIL %s: no such test\n", name.c_str());
     return 2;
