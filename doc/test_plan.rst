@@ -417,6 +417,22 @@ both_eyes_closed       1      Trained with both eyes of one DQ lane closed,     
                               the other lanes' data correct. A healthy lane of
                               the other group then gets a retrain and the lane
                               stays dead.
+ref_rules              1 to   Training or a restore, tracking windows, a        Bus ownership
+                       16     retrain and an eye scan, one REFRESH and PHYUPD   (interface
+                              setting per seed: the defaults, and tREFI one     section 4.5)
+                              above, at and one below tRFC + ACK_LATENCY + 4
+                              with ACK_LATENCY 1, 4 and 8. The controller
+                              drops its acknowledge at the latest clock and
+                              sends REF first. A checker on the DRAM port
+                              holds every pair of REFs at least tRFC apart,
+                              at most tREFI apart while the slice owns the
+                              bus, the hand-back margin and its bound, and no
+                              slice REF in a tracking window.
+ref_short              1 to   As ref_rules with tREFI below tRFC (100 and       Bus ownership
+                       6      160, 1 and 3). Every job ends, and the slice's
+                              REFs are tRFC apart.
+ref_corner             1 to   As ref_rules at tREFI 2 and tRFC 1, CMD_DELAY 1   Bus ownership
+                       5      and 4, ACK_LATENCY 1, 4 and 8
 =====================  =====  ================================================  ==============
 
 4.3 Minimal Build
@@ -537,6 +553,13 @@ reset_after_swap     1       Reset and restore, once with no swap pending and  S
 tracker_fifo         1       60,000 clocks of tracking under traffic. No RDTR  Section 5.7
                              of the tracker finds the training FIFO empty,
                              and the tracker writes training bursts.
+track_retrain_hold   1, 2    CMD_DELAY 8, RL 16, WL 8, WCRCL 8. Every channel  Section 5.4
+                             centre moved at once, one hold cycle watched,
+                             then TRAIN_START after the second (seed 1) or
+                             first (seed 2) holding gap. No tracking request
+                             and shadow equal to live for four gaps after
+                             the hand-back, then 60,000 clocks of reversed
+                             drift with the checks of track_drift.
 ===================  ======  ================================================  =============
 
 The port checker adds one assertion for these tests. In a refresh gap while
