@@ -40,6 +40,18 @@ fault_row apply.sh
 [ -n "$test" ] || { echo "apply.sh: row $id names no test" >&2; exit 2; }
 
 # ----------------------------------------------------------------------------
+# Compiler cache
+# ----------------------------------------------------------------------------
+# Every row compiles the same testbench sources with the same flags, so the
+# objects come from a cache shared by the rows of one tree. The cache keys
+# on the source, every header that it includes and the flags, so an object
+# whose model headers the fault changed is compiled again.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(pwd)/build/mutants/ccache}
+fi
+
+# ----------------------------------------------------------------------------
 # Mutated copy
 # ----------------------------------------------------------------------------
 # The file list holds paths relative to itself, so the copy builds alone.

@@ -26,7 +26,7 @@ no_verdict() {
   exit 3
 }
 
-for tool in yosys sby yosys-abc; do
+for tool in yosys sby yosys-abc flock; do
   command -v "$tool" >/dev/null || no_verdict "$tool is not on PATH"
 done
 
@@ -74,9 +74,13 @@ elaborate() {
 }
 
 # The original side is the same for every row of one tree, so its
-# elaboration is kept under the hash of the sources.
+# elaboration is kept under the hash of the sources. Proof rows run side by
+# side, so the first one elaborates it while the others wait on a lock.
 key=$(cd "$work/gold" && find . -type f | LC_ALL=C sort | xargs sha256sum | sha256sum | cut -c1-16)
 cache=build/mutants/elab/$key
+mkdir -p build/mutants/elab
+exec 9> "build/mutants/elab/$key.lock"
+flock 9
 if [ ! -f "$cache/gold.modules" ]; then
   elaborate gold
   mkdir -p "$cache"
@@ -88,6 +92,8 @@ else
   ln -s "$(pwd)/$cache/gold.il" "$work/gold.il"
   cp "$cache/gold.modules" "$work/gold.modules"
 fi
+flock -u 9
+exec 9>&-
 elaborate gate
 
 awk -v name="$module" '

@@ -17,9 +17,14 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 jobs=${MUTANT_JOBS:-4}
+# The rows with the longest proof or run start first, so that the last rows
+# to start are short and no slot is left idle at the end.
+first=${MUTANT_FIRST:-m14 m09 m19 m20 m10 m30 m02}
 
 ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
 [ -n "$ids" ] || { echo "run.sh: no rows in $table"; echo "0 killed, 0 proved equivalent, 0 survived, 0 without verdict"; exit 1; }
+order=$(for id in $first; do printf '%s\n' $ids | grep -x "$id" || true; done
+        for id in $ids; do case " $first " in *" $id "*) ;; *) echo "$id" ;; esac; done)
 
 mkdir -p build/mutants
 run_row() {
@@ -33,7 +38,7 @@ run_row() {
 }
 export -f run_row
 export table
-printf '%s\n' $ids | xargs -P "$jobs" -I{} bash -c 'run_row {} > build/mutants/{}.verdict 2>&1 || true'
+printf '%s\n' $order | xargs -P "$jobs" -I{} bash -c 'run_row {} > build/mutants/{}.verdict 2>&1 || true'
 
 killed=0; proved=0; survived=0; none=0; bad=0
 for id in $ids; do
