@@ -105,9 +105,11 @@ coverage-run:
 # ----------------------------------------------------------------------------
 # Merge
 # ----------------------------------------------------------------------------
-# A run that did not pass is left out, so only passing tests add coverage.
-# The counts of a run are found by its name in the data or log folder of
-# its suite, and a passing run without them fails the target.
+# Only passing runs add coverage. The unit checkers are bound only in this
+# build, so a run that did not pass fails the target, unless the known
+# failures list it, and then it is left out. The counts of a run are found
+# by its name in the data or log folder of its suite, and a passing run
+# without them fails the target.
 coverage-merge: coverage-run
 	@data=; missing=0; \
 	for status in $(COV_BUILD)/results/*.status $(COV_BUILD)/*/results/*.status; do \
@@ -116,7 +118,12 @@ coverage-merge: coverage-run
 	  found=$$(ls $$suite/data/$$run.dat $$suite/data/$$run.*.dat $$suite/logs/$$run.dat \
 	    2>/dev/null | head -n 1); \
 	  if [ "$$(cat $$status)" != pass ]; then \
-	    echo "coverage: $$suite $$run left out, it did not pass"; \
+	    if awk -v run="$$run" '$$1 == run { found = 1 } END { exit !found }' \
+	         dv/tests/known_failures.txt; then \
+	      echo "coverage: $$suite $$run left out, a known failure"; \
+	    else \
+	      echo "coverage: $$suite $$run did not pass"; missing=1; \
+	    fi; \
 	  elif [ -n "$$found" ]; then \
 	    data="$$data $$found"; \
 	  else \
