@@ -849,8 +849,9 @@ The proofs leave out the following:
 - Gate depths above 7 clocks, which the bound checker covers in simulation at
   every setting
 - A change of CMD_DELAY while commands are in flight
-- The WRTR data request, the controller write-data check and
-  ``own_ref_clear`` of the command path
+- The WRTR data request, the controller write-data check, and the tRFC
+  and hand-back thresholds of the command path, which the sequencer's bound
+  checker asserts in the coverage runs
 - MIN_INTERVAL, the verify rule, retrain escalation and the retrain request
   bound of the update controller, which its unit tests cover
 - Progress of a retrain or eye-scan window, whose end is the sequencer's
@@ -1003,3 +1004,88 @@ Build of the instrumented slice        15 minutes           none
 The target passes on these runs. The instrumented model runs several times
 slower than the plain build, so its run limit is now 1,800 seconds, and a
 whole run of the list takes well over an hour on two cores.
+
+7 Mutants
+=========
+
+7.1 Method
+----------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds single-line faults of the
+unit files, each a test bug that the suite must catch. ``draw.sh`` draws the
+lines from a committed seed, half of them control and half data, and applies
+one fault operator to each (an inverted condition, a swapped operator or
+constant, a bound or index off by one, or a dropped reset assignment). A row
+names the test that kills it, a unit testbench test as ``unit/UNIT:TEST``,
+or ``proof`` when the fault is argued equivalent.
+
+``apply.sh`` copies ``rtl/`` to ``build/mutants/ID``, writes the row's new
+text over its line and runs the named test on a testbench built from the copy.
+Only a failing test kills. A build error, a wall-clock time-out or a line that
+no longer reads as the row's old text gives no verdict, and a row without a
+verdict fails the target. ``prove.sh`` elaborates the original and the mutated
+copy from the top and proves, for every parameter set of the module that holds
+the line, that the outputs are equal in every clock after a first clock in
+reset. Registers without a reset start free on each side. The proof is by PDR,
+so only an unbounded proof from reset counts as equivalent. A row that
+survives fails the target unless ``waivers.tsv`` gives its argument.
+
+After an RTL edit, ``follow.py`` moves every row to the nearest line of its
+file that still reads as its old text. A row leaves the table only when it
+no longer builds or its line is gone.
+
+7.2 Runs
+--------
+
+``make mutants`` runs four rows at a time and ends with the line ``N killed,
+P proved equivalent, M survived, K without verdict``. The rows named in
+MUTANT_FIRST start first, because their runs or proofs are the longest. A
+mutated model is compiled at -O0, which takes about half the processor time
+of an -O1 build (214 s against 381 s), while every named test still ends
+well inside its limit. The testbench objects are the same for every row, so
+they come from a compiler cache in ``build/mutants/ccache``, which keys on
+the preprocessed source and the flags. The original side of the proofs is
+elaborated once, by the first proof row, while the others wait on a lock.
+The scripts' environment variables are listed in the table below.
+
+======================  ==========================  ================================
+Variable                Default                     Use
+======================  ==========================  ================================
+MUTANT_JOBS             4                           Rows run at the same time
+MUTANT_FIRST            m14 m09 m19 m20 m10 m30     Rows started ahead of the table
+                        m02                         order
+MUTANT_TIMEOUT          1800                        Seconds before a row's run is
+                                                    stopped without a verdict
+MUTANT_PROOF_TIMEOUT    1200                        Seconds before a proof is
+                                                    stopped without a verdict
+MUTANT_CFLAGS           -O0 -std=c++17              Flags of the mutated model
+MUTANT_BUILD_JOBS       2                           Compile jobs of one row
+======================  ==========================  ================================
+
+8 Continuous Integration
+========================
+
+8.1 Lanes
+---------
+
+CI runs ``.ci/run`` in a fresh clone of the repository. The script installs
+the packages that the testbench build needs, checks that the preinstalled
+tools are on the path, and then runs the six targets of the test command in
+four lanes at once: lint, elab and formal one after the other in the first,
+and coverage, test and mutants in a lane each. Every target runs even after
+another has failed, and writes its log to ``build/ci``.
+
+Coverage has the longest chain of work, an instrumented build followed by runs
+several times slower than those of the plain model, so it runs at the normal
+priority. The test lane runs at nice 5 and takes the cores that coverage
+leaves idle. The mutant lane runs at nice 2, because its first rows are long
+chains of a single process (a model build and a long run, or two elaborations
+and a proof) that must not wait for the short test runs. Within the test and
+coverage lanes the runs of DV_LONG start first, in the order of their longer
+time, and within the mutant lane the rows of MUTANT_FIRST do.
+
+The summary gives each target's verdict, its wall time and its processor time,
+which is the user and system time of every process that the target waited for.
+The sum of the processor times, divided by the number of cores, is the
+shortest wall time that the lanes can reach together. The top-level tests'
+line ``N passed, M failed`` comes last.
