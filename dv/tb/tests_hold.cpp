@@ -71,10 +71,8 @@ struct Bench {
   }
 
   static HarnessConfig config(const TestArgs& args) {
-    HarnessConfig config;
-    config.seed         = args.seed;
-    config.channel.seed = args.seed;
-    config.watchdog     = 1000000;
+    HarnessConfig config = HarnessConfig::seeded(args.seed);
+    config.watchdog      = 1000000;
     return config;
   }
 

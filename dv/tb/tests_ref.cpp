@@ -399,10 +399,8 @@ struct Run {
   Run(const TestArgs& args, const RefCase& c) : h(config(args)), check(h), rc(c) {}
 
   static HarnessConfig config(const TestArgs& args) {
-    HarnessConfig config;
-    config.seed         = args.seed;
-    config.channel.seed = args.seed;
-    config.watchdog     = 4000000;
+    HarnessConfig config = HarnessConfig::seeded(args.seed);
+    config.watchdog      = 4000000;
     return config;
   }
 
