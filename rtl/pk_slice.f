@@ -67,6 +67,9 @@ pk_upd_store.v
 
 // Registers
 pk_reg.v
+pk_reg_irq.v
+pk_reg_read.v
+pk_reg_write.v
 
 // Top
 pk_glue.v
