@@ -456,6 +456,23 @@ the value it held in the setup phase of the read. A SHADOW write reaches the
 settings store in its own access phase, so a read that follows it at once
 returns the new value.
 
+The unit is made of three modules, listed in the table below, which
+``pk_reg`` instantiates under its own port list. They share the register
+addresses and lane offsets through one include file, whose names follow the
+software header.
+
+==============  ===============================================================
+Module          Contents
+==============  ===============================================================
+pk_reg_write    APB phases, write decode, configuration registers, requests,
+                overrides, restore values and the clears of IRQ_STATUS and
+                PROTO
+pk_reg_irq      IRQ_STATUS, PROTO and ``irq``, and the STATUS and LATENCY
+                words
+pk_reg_read     Read decode, global and per-lane read select, eye-RAM window,
+                ``prdata`` and ``pslverr``
+==============  ===============================================================
+
 3.9 Training sequencer
 ----------------------
 

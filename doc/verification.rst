@@ -404,6 +404,16 @@ so no proof holds only because its assumptions exclude them.
 failed, undecided or timed-out proof fails. The wrappers, the bound checkers,
 the proof scripts and the fault table are in ``dv/formal``.
 
+A change that must keep the behaviour of a module, such as a split into
+smaller modules, is proved by ``make rev-equiv REV=revision MODULE=module``.
+It proves the module of the working tree equal to the module in the earlier
+revision, with the miter and PDR proof of the mutant proofs (section 7.1),
+for every parameter set of the full and the minimal build. It passes only
+when every set is proved, and a set found to differ, an undecided proof or a
+tool error fails it. Registers without a reset start free on each side, so a
+module whose outputs show such a register before it is written, as the head
+of the write-CRC queue does, is found to differ even from itself.
+
 The configurations are listed in the table below.
 
 ==============  ==================================================  ============
@@ -1027,8 +1037,10 @@ verdict fails the target. ``prove.sh`` elaborates the original and the mutated
 copy from the top and proves, for every parameter set of the module that holds
 the line, that the outputs are equal in every clock after a first clock in
 reset. Registers without a reset start free on each side. The proof is by PDR,
-so only an unbounded proof from reset counts as equivalent. A row that
-survives fails the target unless ``waivers.tsv`` gives its argument.
+so only an unbounded proof from reset counts as equivalent. Only the default
+parameters of the top are elaborated, so a proof row covers the full build.
+A row that survives fails the target unless ``waivers.tsv`` gives its
+argument.
 
 After an RTL edit, ``follow.py`` moves every row to the nearest line of its
 file that still reads as its old text. A row leaves the table only when it
