@@ -223,7 +223,7 @@ module pk_seq_cmd (
     ref_trfc_done = since_ref_q >= cfg_trfc;
   end
 
-  wire ref_need = ref_due && ref_trfc_done;
+  wire               ref_need = ref_due && ref_trfc_done;
 
   // ==========================================================================
   // Hand-back thresholds
@@ -235,99 +235,29 @@ module pk_seq_cmd (
   // The thresholds are registered in two stages from the live fields, and
   // the hand-back waits in the two clocks in which they lag a REFRESH or
   // PHYUPD write.
-  localparam integer SUM_W = TIMER_W + 1;
-
-  localparam [SUM_W-1:0] SUM_ZERO = {SUM_W{1'b0}};
-  localparam [SUM_W-1:0] SUM_LESS_ONE = {SUM_W{1'b1}};
-
-  // Stage 1, copies and sums of the live fields
   reg  [TIMER_W-1:0] trefi_q;
   reg  [TIMER_W-1:0] trfc_q;
   reg  [        3:0] ack_q;
-  reg  [TIMER_W-1:0] trefi_less_one_q;
-  reg  [  SUM_W-1:0] hand_room_q;
-  reg  [  SUM_W-1:0] hand_need_q;
-  reg  [  SUM_W-1:0] hand_late_q;
-  reg                hand_short_q;
-  reg  [  SUM_W-1:0] init_room_q;
-  reg  [  SUM_W-1:0] init_need_q;
-  reg  [  SUM_W-1:0] init_late_q;
-  reg                init_short_q;
+  reg                settled_q;
 
   wire [        3:0] ack_eff = (cfg_ack_latency == 4'd0) ? 4'd1 : cfg_ack_latency;
-  wire [        4:0] ack_room = {1'b0, ack_eff} + 5'd6;
-  wire [  SUM_W-1:0] trefi_ext = {1'b0, cfg_trefi};
-  wire [  SUM_W-1:0] trfc_ext = {1'b0, cfg_trfc};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trefi_q          <= {TIMER_W{1'b0}};
-      trfc_q           <= {TIMER_W{1'b0}};
-      ack_q            <= 4'd0;
-      trefi_less_one_q <= {TIMER_W{1'b0}};
-      hand_room_q      <= SUM_LESS_ONE;
-      hand_need_q      <= SUM_ZERO;
-      hand_late_q      <= SUM_ZERO;
-      hand_short_q     <= 1'b0;
-      init_room_q      <= SUM_LESS_ONE;
-      init_need_q      <= SUM_ZERO;
-      init_late_q      <= SUM_ZERO;
-      init_short_q     <= 1'b0;
-    end else begin
-      trefi_q          <= cfg_trefi;
-      trfc_q           <= cfg_trfc;
-      ack_q            <= cfg_ack_latency;
-      trefi_less_one_q <= cfg_trefi - 16'd1;
-      hand_room_q      <= trefi_ext - {12'd0, ack_room};
-      hand_need_q      <= trfc_ext - 17'd2;
-      hand_late_q      <= trfc_ext + 17'd1;
-      hand_short_q     <= (cfg_trfc <= 16'd2);
-      init_room_q      <= trefi_ext - 17'd5;
-      init_need_q      <= trfc_ext - 17'd1;
-      init_late_q      <= trfc_ext + 17'd2;
-      init_short_q     <= (cfg_trfc <= 16'd1);
-    end
-  end
-
-  // Stage 2, whether a clock meets both rules, the tRFC count to wait for,
-  // and the clocks j before a REF in which a job may end (bit j)
-  reg                settled_q;
-  reg                hand_fit_q;
-  reg  [TIMER_W-1:0] hand_own_q;
-  reg  [        1:0] hand_ahead_q;
-  reg                init_fit_q;
-  reg  [TIMER_W-1:0] init_own_q;
-  reg                init_ahead_q;
 
   wire               trefi_moved = cfg_trefi != trefi_q;
   wire               trfc_moved = cfg_trfc != trfc_q;
   wire               ack_moved = cfg_ack_latency != ack_q;
   wire               cfg_moved = trefi_moved || trfc_moved || ack_moved;
 
-  wire               hand_room_pos = !hand_room_q[TIMER_W];
-  wire               hand_room_one = hand_room_pos || (hand_room_q == SUM_LESS_ONE);
-  wire               hand_need_neg = hand_need_q[TIMER_W];
-  wire               hand_need_pos = !hand_need_neg && (hand_need_q != SUM_ZERO);
-  wire               init_room_pos = !init_room_q[TIMER_W];
-  wire               init_need_pos = !init_need_q[TIMER_W] && (init_need_q != SUM_ZERO);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      settled_q    <= 1'b0;
-      hand_fit_q   <= 1'b0;
-      hand_own_q   <= TIMER_MAX;
-      hand_ahead_q <= 2'b00;
-      init_fit_q   <= 1'b0;
-      init_own_q   <= TIMER_MAX;
-      init_ahead_q <= 1'b0;
+      trefi_q   <= {TIMER_W{1'b0}};
+      trfc_q    <= {TIMER_W{1'b0}};
+      ack_q     <= 4'd0;
+      settled_q <= 1'b0;
     end else begin
-      settled_q    <= !cfg_moved;
-      hand_fit_q   <= $signed(hand_room_q) >= $signed(hand_need_q);
-      hand_own_q   <= hand_need_neg ? {TIMER_W{1'b0}} : hand_need_q[TIMER_W-1:0];
-      hand_ahead_q <= {hand_room_one && hand_need_neg, hand_room_pos && !hand_need_pos};
-      init_fit_q   <= $signed(init_room_q) >= $signed(init_need_q);
-      init_own_q   <= init_need_q[TIMER_W] ? {TIMER_W{1'b0}} : init_need_q[TIMER_W-1:0];
-      init_ahead_q <= init_room_pos && !init_need_pos;
+      trefi_q   <= cfg_trefi;
+      trfc_q    <= cfg_trfc;
+      ack_q     <= cfg_ack_latency;
+      settled_q <= !cfg_moved;
     end
   end
 
@@ -341,21 +271,43 @@ module pk_seq_cmd (
   // ends j clocks before a REF falls due, and the sequencer keeps the REF
   // enabled for those clocks. With no clock that meets both rules it ends
   // once tRFC has passed, within tRFC + 3 clocks of the last REF.
-  wire hand_own = since_own_q >= hand_own_q;
-  wire hand_early = hand_room_pos && (since_ref_q <= hand_room_q[TIMER_W-1:0]);
-  wire hand_due = (hand_ahead_q[0] && (since_ref_q == trefi_q)) ||
-                  (hand_ahead_q[1] && (since_ref_q == trefi_less_one_q));
-  wire hand_late = ref_need ? hand_short_q : hand_own && ({1'b0, since_ref_q} <= hand_late_q);
+  pk_seq_hand #(
+      .TIMER_W(TIMER_W),
+      .MARGIN (4),
+      .OFFSET (2)
+  ) u_hand (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_trefi (cfg_trefi),
+      .cfg_trfc  (cfg_trfc),
+      .margin_add(ack_eff),
+      .trefi_q   (trefi_q),
+      .settled   (settled),
+      .since_ref (since_ref_q),
+      .since_own (since_own_q),
+      .ref_need  (ref_need),
+      .hand_ok   (hand_ok),
+      .hand_ref  (hand_ref)
+  );
 
-  assign hand_ok  = settled && (hand_fit_q ? ((hand_own && hand_early) || hand_due) : hand_late);
-  assign hand_ref = hand_fit_q && hand_due;
-
-  wire init_own = since_own_q >= init_own_q;
-  wire init_early = init_room_pos && (since_ref_q <= init_room_q[TIMER_W-1:0]);
-  wire init_due = init_ahead_q && (since_ref_q == trefi_q);
-  wire init_late = ref_need ? init_short_q : init_own && ({1'b0, since_ref_q} <= init_late_q);
-
-  assign init_ok  = settled && (init_fit_q ? ((init_own && init_early) || init_due) : init_late);
-  assign init_ref = init_fit_q && init_due;
+  // Initialization leaves no acknowledge latency and is one clock sooner
+  pk_seq_hand #(
+      .TIMER_W(TIMER_W),
+      .MARGIN (4),
+      .OFFSET (1)
+  ) u_init (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_trefi (cfg_trefi),
+      .cfg_trfc  (cfg_trfc),
+      .margin_add(4'd0),
+      .trefi_q   (trefi_q),
+      .settled   (settled),
+      .since_ref (since_ref_q),
+      .since_own (since_own_q),
+      .ref_need  (ref_need),
+      .hand_ok   (init_ok),
+      .hand_ref  (init_ref)
+  );
 
 endmodule

@@ -25,6 +25,7 @@ pk_aln_tx.v
 // Training sequencer
 pk_seq.v
 pk_seq_cmd.v
+pk_seq_hand.v
 
 // Pattern engine
 pk_pat.v

@@ -17,10 +17,11 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --top pk_seq_cmd_prop pk_seq_cmd.v pk_seq_cmd_prop.sv
+read_slang --top pk_seq_cmd_prop pk_seq_cmd.v pk_seq_hand.v pk_seq_cmd_prop.sv
 prep -top pk_seq_cmd_prop
 
 [files]
 rtl/include/pk_defs.vh
 rtl/pk_seq_cmd.v
+rtl/pk_seq_hand.v
 dv/formal/pk_seq_cmd_prop.sv

@@ -16,12 +16,13 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top pk_seq_gap_prop pk_seq.v pk_seq_cmd.v pk_seq_gap_rules.sv pk_seq_gap_prop.sv
+read_slang --top pk_seq_gap_prop pk_seq.v pk_seq_cmd.v pk_seq_hand.v pk_seq_gap_rules.sv pk_seq_gap_prop.sv
 prep -top pk_seq_gap_prop
 
 [files]
 rtl/include/pk_defs.vh
 rtl/pk_seq.v
 rtl/pk_seq_cmd.v
+rtl/pk_seq_hand.v
 dv/formal/pk_seq_gap_rules.sv
 dv/formal/pk_seq_gap_prop.sv
