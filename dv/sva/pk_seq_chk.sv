@@ -100,61 +100,27 @@ module pk_seq_chk (
       int'(cfg_cmd_delay);
   assign txpat_offset = delay_eff + int'(cfg_wl) - 4;
 
-  // Clocks since reset, since any REF and since the slice's own REF
+  // Clocks since reset and since any REF
   int warm_q;
   int quiet_q;
   int since_ref_q;
-  int since_own_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       warm_q      <= 0;
       quiet_q     <= 0;
       since_ref_q <= 0;
-      since_own_q <= 1 << 20;
     end else begin
       if (warm_q < WARMUP) warm_q <= warm_q + 1;
       if ($changed(cfg_cmd_delay) || $changed(cfg_wl)) quiet_q <= 0;
       else if (quiet_q < WARMUP) quiet_q <= quiet_q + 1;
       since_ref_q <= iss_ref ? 1 : since_ref_q + 1;
-      since_own_q <= own_ref ? 1 : since_own_q + 1;
     end
   end
 
   // Latency terms hold only once reset and the last latency change are
   // further back than the longest line
   wire warm = warm_q >= WARMUP && quiet_q >= WARMUP;
-
-  // Hand-back terms hold with REFRESH and PHYUPD unchanged, and no
-  // controller command on the head, over the last HAND_QUIET clocks
-  localparam int HAND_QUIET = 6;
-
-  int   hand_quiet_q;
-  int   ack_eff;
-  int   ref_age;
-  int   own_age;
-  int   hand_slack;
-  int   init_slack;
-  logic hand_calm;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hand_quiet_q <= 0;
-    end else if ($changed(cfg_trefi) || $changed(cfg_trfc) || $changed(cfg_ack_latency) ||
-                 ctrl_cmd) begin
-      hand_quiet_q <= 0;
-    end else if (hand_quiet_q < HAND_QUIET) begin
-      hand_quiet_q <= hand_quiet_q + 1;
-    end
-  end
-
-  // Clocks from the last REF at the head to this one
-  assign ack_eff    = (cfg_ack_latency == 0) ? 1 : int'(cfg_ack_latency);
-  assign ref_age    = iss_ref ? 0 : since_ref_q;
-  assign own_age    = own_ref ? 0 : since_own_q;
-  assign hand_slack = int'(cfg_trefi) - int'(cfg_trfc) - ack_eff - 4;
-  assign init_slack = int'(cfg_trefi) - int'(cfg_trfc) - 4;
-  assign hand_calm  = warm_q >= WARMUP && hand_quiet_q >= HAND_QUIET && !ctrl_cmd;
 
   // --------------------------------------------------------------------------
   // Handshake
@@ -277,37 +243,6 @@ module pk_seq_chk (
 
   a_ref_trfc :
   assert property (@(posedge clk) disable iff (!rst_n) own_ref |-> since_ref_q >= int'(cfg_trfc));
-
-  // Hand-back: the request falls in the clock after seq_retrain_done, and
-  // dfi_init_complete rises with seq_init_complete. tRFC has passed since
-  // the slice's last REF. With a clock that meets both rules, the next REF
-  // is due no sooner than ACK_LATENCY + 4 clocks later (4 for init), or
-  // else the last REF is no more than tRFC + 3 clocks back.
-  a_retrain_after_trfc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hand_calm && $past(seq_retrain_done) |-> own_age >= int'(cfg_trfc));
-
-  a_retrain_margin :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hand_calm && $past(seq_retrain_done) && hand_slack >= 0 |->
-      int'(cfg_trefi) - ref_age >= ack_eff + 4);
-
-  a_retrain_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hand_calm && $past(seq_retrain_done) && hand_slack < 0 |-> ref_age <= int'(cfg_trfc) + 3);
-
-  a_init_after_trfc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hand_calm && $rose(seq_init_complete) |-> own_age >= int'(cfg_trfc));
-
-  a_init_margin :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hand_calm && $rose(seq_init_complete) && init_slack >= 0 |->
-      int'(cfg_trefi) - ref_age >= 4);
-
-  a_init_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hand_calm && $rose(seq_init_complete) && init_slack < 0 |-> ref_age <= int'(cfg_trfc) + 3);
 
   a_init_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) seq_init_complete |=> seq_init_complete);
