@@ -21,7 +21,8 @@ FORMAL_RUNS := \
   pk_upd_store.prove pk_upd_store.cover \
   pk_mon_win.prove pk_mon_win.cover \
   pk_dft_ctl.prove pk_dft_ctl.cover \
-  pk_seq_gap.prove pk_seq_gap.cover
+  pk_seq_gap.prove pk_seq_gap.cover \
+  pk_seq_ref.prove pk_seq_ref.cover
 
 FORMAL_RESULTS := $(FORMAL_BUILD)/results
 FORMAL_LOGS    := $(FORMAL_BUILD)/logs
@@ -33,7 +34,16 @@ FORMAL_FAULTS       := $(shell awk '!/^\#/ && NF { print $$1 }' $(FORMAL_FAULT_T
 FORMAL_FAULT_DIR    := $(FORMAL_BUILD)/faults
 FORMAL_FAULT_STATUS := $(addprefix $(FORMAL_FAULT_DIR)/,$(addsuffix .status,$(FORMAL_FAULTS)))
 
-.PHONY: formal formal-run formal-faults formal-faults-run rev-equiv FORMAL_FORCE
+# Faults of the same table that a top-level run must also catch
+FORMAL_SIM_TABLE  := dv/formal/faults_sim.txt
+FORMAL_SIM_FAULTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(FORMAL_SIM_TABLE))
+FORMAL_SIM_DIR    := $(FORMAL_BUILD)/faults_sim
+FORMAL_SIM_STATUS := $(addprefix $(FORMAL_SIM_DIR)/,$(addsuffix .status,$(FORMAL_SIM_FAULTS)))
+FORMAL_SIM_BUILD  ?= 2
+FORMAL_SIM_CFLAGS ?= -O0 -std=c++17
+
+.PHONY: formal formal-run formal-faults formal-faults-run formal-faults-sim formal-faults-sim-run \
+        rev-equiv FORMAL_FORCE
 
 # ----------------------------------------------------------------------------
 # Proofs
@@ -124,5 +134,52 @@ rev-equiv:
 	@test -n "$(REV)" && test -n "$(MODULE)" || \
 	  { echo "rev-equiv needs REV and MODULE" >&2; exit 2; }
 	@bash dv/formal/rev_equiv.sh $(REV) $(MODULE) $(MIN_PARAMS)
+
+# ----------------------------------------------------------------------------
+# Fault check in simulation
+# ----------------------------------------------------------------------------
+# Each fault of the simulation table is applied to a copy of the RTL as above,
+# and the top-level run named for it is built from that copy with every
+# checker bound. It is caught only when the run fails and its log names one
+# of the bound assertions given for it.
+formal-faults-sim:
+	@mkdir -p $(FORMAL_SIM_DIR)
+	@rm -f $(FORMAL_SIM_DIR)/*.status
+	@$(FORMAL_MAKE) -j $(FORMAL_JOBS) formal-faults-sim-run
+
+formal-faults-sim-run: $(FORMAL_SIM_STATUS)
+	@caught=0; missed=0; \
+	for status in $(FORMAL_SIM_STATUS); do \
+	  if [ "$$(cut -d' ' -f1 $$status 2>/dev/null)" = caught ]; then caught=$$((caught + 1)); \
+	  else missed=$$((missed + 1)); fi; \
+	done; \
+	echo "$$caught caught, $$missed missed"; \
+	test $$missed -eq 0
+
+$(FORMAL_SIM_DIR)/%.status: FORMAL_FORCE
+	@rm -rf $(FORMAL_SIM_DIR)/$* $@
+	@mkdir -p $(FORMAL_SIM_DIR)/$*
+	@cp -r rtl $(FORMAL_SIM_DIR)/$*/rtl
+	@dir=$(FORMAL_SIM_DIR)/$*; \
+	row=$$(awk -v name=$* '$$1 == name' $(FORMAL_FAULT_TABLE)); \
+	run=$$(awk -v name=$* '$$1 == name { print $$2 }' $(FORMAL_SIM_TABLE)); \
+	expect=$$(awk -v name=$* '$$1 == name { print $$3 }' $(FORMAL_SIM_TABLE)); \
+	echo "$$row" | { read -r name proof file proved edit; \
+	  test -n "$$name" && sed -i -e "$$edit" $$dir/$$file; \
+	  if [ -z "$$name" ] || cmp -s $$file $$dir/$$file; then \
+	    echo "missed" > $@; printf '%-8s %-22s edit did not apply\n' missed $*; exit 0; \
+	  fi; \
+	  dv="DV_FILELIST=$$dir/rtl/pk_slice.f DV_BUILD=$$dir/dv DV_TESTS=$$run DV_JOBS=$(FORMAL_SIM_BUILD)"; \
+	  $(MAKE) -f dv/dv.mk --no-print-directory build-listed $$dv \
+	    DV_CFLAGS="$(FORMAL_SIM_CFLAGS)" > $$dir/build.log 2>&1; \
+	  $(MAKE) -f dv/dv.mk --no-print-directory run $$dv > $$dir/run.log 2>&1; \
+	  log=$$dir/dv/logs/$$run.log; \
+	  fired=$$(for name in $$(echo $$expect | tr ',' ' '); do \
+	    grep 'Assertion failed' $$log 2>/dev/null | grep -qw $$name && echo $$name; \
+	  done | tr '\n' ',' | sed 's/,$$//'); \
+	  if [ "$$(cat $$dir/dv/results/$$run.status 2>/dev/null)" = fail ] && [ -n "$$fired" ]; then \
+	    status=caught; else status=missed; fi; \
+	  echo "$$status $$run $$fired" > $@; \
+	  printf '%-8s %-22s %-18s %s\n' $$status $* $$run "$${fired:--}"; }
 
 FORMAL_FORCE:

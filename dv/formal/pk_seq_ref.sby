@@ -4,16 +4,20 @@
 
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
-prove: depth 12
+prove: depth 4
+bmc: mode bmc
+bmc: depth 12
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: smtbmc yices
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
