@@ -433,6 +433,16 @@ ref_short              1 to   As ref_rules with tREFI below tRFC (100 and       
                               REFs are tRFC apart.
 ref_corner             1 to   As ref_rules at tREFI 2 and tRFC 1, CMD_DELAY 1   Bus ownership
                        5      and 4, ACK_LATENCY 1, 4 and 8
+ref_phase              1 to   After a restore, 2 x max(tREFI, tRFC) + 4         Bus ownership
+                       3      commit-only retrains, each started one clock
+                              later than the last, so the commit step meets
+                              every phase of the REFs. tREFI at tRFC +
+                              ACK_LATENCY + 4 (10, 4 and 2), at ACK_LATENCY +
+                              5 with tRFC 1 (6, 1 and 1), and below both rules
+                              (6, 3 and 4), with the checker of ref_rules
+ref_init_phase         1 to   A restore at tREFI 8, tRFC 4, ACK_LATENCY 4,      Bus ownership
+                       8      with RESTORE_START delayed by the seed in
+                              clocks, so the seeds give its commit every phase
 =====================  =====  ================================================  ==============
 
 4.3 Minimal Build

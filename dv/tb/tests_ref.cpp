@@ -575,6 +575,107 @@ int test_ref_rules(const TestArgs& args) { return run_table(args, kRuleCases, "r
 int test_ref_short(const TestArgs& args) { return run_table(args, kShortCases, "ref_short"); }
 int test_ref_corner(const TestArgs& args) { return run_table(args, kCornerCases, "ref_corner"); }
 
+// ============================================================================
+// ref_phase, ref_init_phase
+// ============================================================================
+// A hand-back window is often one clock wide, so a job must reach it in
+// that clock for a threshold one clock off to show. ref_phase runs
+// commit-only retrains, each started one clock later than the one before,
+// over more than a REF period, so the commit step meets every phase of the
+// slice's REFs. ref_init_phase delays RESTORE_START by the seed in clocks, so
+// its seeds give the commit of a restore every phase.
+const RefCase kPhaseCases[] = {
+    {   10,   4, 2, 4,  8, 2, true,  false, false, 8},  //  1 tREFI = tRFC + ACK_LATENCY + 4
+    {    6,   1, 1, 4,  8, 2, true,  false, false, 8},  //  2 tRFC 1, REF after the job's end
+    {    6,   3, 4, 4,  8, 2, true,  false, false, 8},  //  3 no clock meets both rules
+};
+
+constexpr RefCase kInitPhaseCase = {8, 4, 4, 4, 8, 2, true, false, false, 8};  // tRFC + 4
+
+void setup_case(Run& r, const RefCase& rc) {
+  Harness&     h    = r.h;
+  Controller&  ctrl = h.ctrl();
+  SliceTiming& t    = h.timing();
+  t.trefi           = rc.trefi;
+  t.trfc            = rc.trfc;
+  t.cmd_delay       = rc.cmd_delay;
+  t.rl              = rc.rl;
+  t.wl              = rc.wl;
+
+  const int handback = r.check.handback_bound(rc.ack_latency + 4);
+  if (handback > 2 * rc.trefi) h.dram().set_refresh_limit(handback);
+
+  ctrl.config().release       = rc.ack_latency;
+  ctrl.config().ack_latency   = rc.ack_latency;
+  ctrl.config().refresh_first = true;
+  r.check.set_ack_latency(rc.ack_latency);
+
+  h.reset();
+  h.program_timing();
+  h.disable_tracking();
+  const int response = std::max(256, 2 * std::max(rc.trefi, rc.trfc) + 64);
+  ctrl.config().resp_timeout = response;
+  h.apb().wr(PK_REG_PHYUPD, PK_PHYUPD(response, 64, rc.ack_latency));
+  h.apb().wr(PK_REG_PHYUPD_TIME, PK_PHYUPD_TIME(16, 16));
+}
+
+int test_ref_phase(const TestArgs& args) {
+  const char* test = "ref_phase";
+  constexpr size_t kRows = sizeof(kPhaseCases) / sizeof(kPhaseCases[0]);
+  if (args.seed < 1 || args.seed > kRows) {
+    std::printf("%s: seed %llu selects no configuration, 1 to %zu\n", test,
+                static_cast<unsigned long long>(args.seed), kRows);
+    return 1;
+  }
+  const RefCase& rc = kPhaseCases[args.seed - 1];
+  Run            r(args, rc);
+  Harness&       h = r.h;
+  setup_case(r, rc);
+  const int handback = r.check.handback_bound(rc.ack_latency + 4);
+  h.note("%s: tREFI %d, tRFC %d, ACK_LATENCY %d", test, rc.trefi, rc.trfc, rc.ack_latency);
+
+  h.restore(h.analytic_restore(h.default_gate()), h.default_gate(), kBringUpLimit);
+  h.run(static_cast<uint64_t>(2 * handback + 64));
+
+  // Commit-only retrains, each started one clock later
+  h.apb().field(PK_REG_TRAIN_CFG, PK_TRAIN_RESTART_LSB, 4, rc.restart);
+  const int retrains = 2 * std::max(rc.trefi, rc.trfc) + 4;
+  for (int i = 0; i < retrains; ++i) {
+    h.run(static_cast<uint64_t>(2 * handback + 64 + i));
+    h.apb().wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
+    if (!run_window(r, 1, test, "retrain", 0)) return h.errors();
+  }
+  h.run(static_cast<uint64_t>(2 * handback + 64));
+
+  const RefChecker& c = r.check;
+  h.note("%s: %lld REF (%lld slice), %zu hand-backs", test, static_cast<long long>(c.refs),
+         static_cast<long long>(c.slice_refs), c.handbacks.size());
+  h.check(c.handbacks.size() == static_cast<size_t>(retrains + 1),
+          "%s: %zu hand-backs seen, expected %d", test, c.handbacks.size(), retrains + 1);
+  h.finish();
+  return h.errors();
+}
+
+int test_ref_init_phase(const TestArgs& args) {
+  const char*    test = "ref_init_phase";
+  const RefCase& rc   = kInitPhaseCase;
+  Run            r(args, rc);
+  Harness&       h = r.h;
+  setup_case(r, rc);
+  const int handback = r.check.handback_bound(4);
+  h.note("%s: tREFI %d, tRFC %d, RESTORE_START %llu clocks late", test, rc.trefi, rc.trfc,
+         static_cast<unsigned long long>(args.seed));
+
+  h.run(args.seed);
+  h.restore(h.analytic_restore(h.default_gate()), h.default_gate(), kBringUpLimit);
+  h.run(static_cast<uint64_t>(2 * handback + 64));
+
+  h.check(r.check.handbacks.size() == 1, "%s: %zu hand-backs seen, expected 1", test,
+          r.check.handbacks.size());
+  h.finish();
+  return h.errors();
+}
+
 }  // namespace
 
 const std::vector<TestInfo>& ref_tests() {
@@ -582,6 +683,8 @@ const std::vector<TestInfo>& ref_tests() {
       {"ref_rules", test_ref_rules, false},
       {"ref_short", test_ref_short, false},
       {"ref_corner", test_ref_corner, false},
+      {"ref_phase", test_ref_phase, false},
+      {"ref_init_phase", test_ref_init_phase, false},
   };
   return list;
 }
