@@ -502,3 +502,17 @@ fields, so that no add and compare follow each other in one clock. In the
 clock of a write to either register and in the next, the thresholds lag the
 write and no job ends. A REFRESH write in the clock after *t* can move a REF
 that the hand-back was timed against.
+
+Both rules are computed by one module, ``pk_seq_hand``, which the command
+path instances twice. MARGIN is the fixed part of the clocks by which the
+next REF must follow the hand-back, and an input adds ACK_LATENCY to it for
+the request. OFFSET is the count of clocks from *t* to the hand-back, and the
+module keeps one due clock for each of the OFFSET clocks before a REF in
+which a job may end. The two instances are listed in the table below.
+
+========  ======  ======  =====================  ==============================
+Instance  MARGIN  OFFSET  Added margin           Output
+========  ======  ======  =====================  ==============================
+u_hand    4       2       ACK_LATENCY (0 as 1)   Request of a retrain or scan
+u_init    4       1       None                   ``dfi_init_complete``
+========  ======  ======  =====================  ==============================
