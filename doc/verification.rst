@@ -382,7 +382,8 @@ DV_TRACE      0            1 adds waveform dumping, and a run given
 Seven units are proved with SymbiYosys on small configurations: the gate
 delay line, the write-CRC queue, the command path, the update handshake, the
 settings store, the monitor's sliding window and the drift tracker's gap
-sequencer. The training sequencer's refresh gaps are proved as an eighth. A
+sequencer. The training sequencer's refresh gaps are proved as an eighth,
+and its REF spacing and bus hand-back as a ninth. A
 formal wrapper instantiates each unit, drives every input freely, holds the
 settings in small ranges and checks every property as an immediate assertion
 against a reference written from the specification. The wrapper starts in
@@ -427,6 +428,9 @@ pk_dft_ctl      Any tRFC, the gap inputs free under the refresh     PDR
                 gap rules, every other input free
 pk_seq          Full unit with its command path, every input free,  PDR
                 settings included
+pk_seq (REF)    Full unit with its command path, every input free,  k-induction,
+                settings within the register ranges in any clock,   depth 4
+                tREFI and tRFC 1 to 65535, ACK_LATENCY 0 to 15
 ==============  ==================================================  ============
 
 4.2 Properties
@@ -685,6 +689,55 @@ a_done              After ``dft_gap_done`` the tracker owns no gap until the
 The bound checker ``pk_seq_gap_prop_sva.sv`` asserts the same rules on the
 sequencer in every top-level test.
 
+4.2.9 REF spacing and hand-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper holds the whole sequencer with its command path, and every input
+is free in every clock. The settings take any value that the register unit
+lets through (Pathankot-PHY Slice Interface Specification, section 9.9), so
+tREFI, tRFC and ACK_LATENCY may change in any clock. The reference counts the
+clocks since the last REF at the head from any source, starting at reset, and
+since the slice's own last REF. The slice's own REF is the one of its
+refresh timer. The request falls in the clock after ``seq_retrain_done``,
+and ``dfi_init_complete`` rises with ``seq_init_complete``. The hand-back
+rules are checked in every such clock in which REFRESH and PHYUPD have held
+since the job ended, and no controller command, engine REF or second grant
+came in between, because the slice cannot foresee any of these. The
+properties are listed in the table below.
+
+==================  ==========================================================
+Assertion           Property
+==================  ==========================================================
+a_ref_trfc          A slice REF comes at least tRFC clocks after the last REF
+                    from any source
+a_ref_trefi         A slice REF comes at least tREFI clocks after the last REF
+                    from any source
+a_ref_kept          While a job holds the bus, a slice REF is issued in every
+                    clock in which tREFI and tRFC have both passed, unless the
+                    controller takes the clock, so slice REFs are max(tREFI,
+                    tRFC) apart
+a_hand_trfc         The request falls at least tRFC clocks after the slice's
+                    last REF
+a_hand_margin       With tREFI at least tRFC + ACK_LATENCY + 4, the request
+                    falls with the next REF due ACK_LATENCY + 4 clocks later
+                    or more
+a_hand_late         With a smaller tREFI, the request falls no more than tRFC
+                    + 3 clocks after the last REF
+a_init_trfc,        The same three rules for the rise of
+a_init_margin,      ``dfi_init_complete``, with a margin of 4 clocks
+a_init_late
+a_timer_ref,        The command path's timers since any REF and since the
+a_timer_own         slice's own REF match the reference
+a_job_state,        The sequencer's state matches its job, and retrain and
+a_job_init,         scan jobs and grants exist only after
+a_train_init,       ``dfi_init_complete``, training and restore only before
+a_pend_init
+==================  ==========================================================
+
+The last two rows also make the proof inductive at depth 4. The bound
+checker ``pk_seq_ref_prop_sva.sv`` asserts every row on the sequencer in
+every top-level test.
+
 4.3 Results
 -----------
 
@@ -712,10 +765,14 @@ pk_dft_ctl.prove            PDR           Pass      4
 pk_dft_ctl.cover            Cover         Pass      3
 pk_seq_gap.prove            PDR           Pass      4
 pk_seq_gap.cover            Cover         Pass      3
+pk_seq_ref.prove            k-induction   Pass      160
+pk_seq_ref.cover            Cover         Pass      50
 ==========================  ============  ========  ========
 
-All 18 runs pass in 69 seconds, with a load average of about 3 on the
-machine. The times vary with the load, the gate line proof from 10 to over
+The first 18 runs pass in 69 seconds, with a load average of about 3 on the
+machine. The two REF runs were timed with a load average of about 40, and
+the proof took 9 seconds of processor time when run alone. The times vary
+with the load, the gate line proof from 10 to over
 170 seconds. The store run spends about 25 seconds reading the full-size
 unit.
 
@@ -726,8 +783,8 @@ unit.
 copy of the RTL under ``build/formal/faults`` and reruns the proof named for
 it. A fault is caught only when that proof fails on one of the assertions
 named for it, and the counterexample is kept with the run. The store faults
-run a 4-clock bounded check of the same wrapper, and the window faults a
-12-clock one, because a depth-1 induction reports a failure without a trace
+run a 4-clock bounded check of the same wrapper, and the window and REF
+faults a 12-clock one, because a depth-1 induction reports a failure without a trace
 from reset. Every assertion of section 4.2
 fails under at least one fault. The faults and the counterexamples found are
 listed in the table below, with the clock of the failure counted from the
@@ -813,6 +870,13 @@ seq_gap_reset        Gap active in reset                           0      a_rese
 seq_gap_unstarted    Gap start never pulsed                        6      a_done, a_own_rise
 seq_gap_long         Gap counted from tRFC - 2                     7      a_start_count
 seq_port_reset       DRAM port valid in reset                      1      a_delay_valid, a_port_reset
+ref_trfc_short       Slice REF waits only tRFC - 1                 2      a_ref_trfc
+hand_trfc_short      Hand-back tRFC threshold one clock short      6      a_init_trfc
+hand_margin_short    Request margin one clock short                8      a_hand_margin
+init_margin_short    Initialization margin one clock short         4      a_init_margin
+late_before_trfc     Small-tREFI hand-back ignores tRFC            6      a_init_trfc
+late_too_long        Small-tREFI hand-back one clock late          8      a_hand_late
+hand_tail_lost       No REF after a job that ends before one       8      a_hand_margin
 ===================  ============================================  =====  ========================
 
 4.5 Simulation
@@ -829,6 +893,15 @@ The proof found one case that the unit tests miss. A swap output that ignores
 a burst command issued in its own clock (fault ``ctl_swap_on_issue``) passes
 ``swap_with_command`` and every other unit test, because that test keeps
 lanes busy from earlier traffic.
+
+``make formal-faults-sim`` applies the faults of
+``dv/formal/faults_sim.txt`` to a copy of the RTL in the same way, builds the
+top-level testbench from that copy with every checker bound, and runs the
+test that the table names for the fault. A fault is caught only when the
+run fails and its log names one of the assertions given for it. A hand-back
+window is often one clock wide, so the margin faults show only where a job
+reaches its commit step in that clock. ``ref_phase`` and ``ref_init_phase``
+move the commit step through every phase of the REFs for that reason.
 
 The checkers of ``dv/formal`` are bound into every top-level build by the
 testbench makefile, with the port checker, the drift tracker's checker and
@@ -849,9 +922,17 @@ The proofs leave out the following:
 - Gate depths above 7 clocks, which the bound checker covers in simulation at
   every setting
 - A change of CMD_DELAY while commands are in flight
-- The WRTR data request, the controller write-data check, and the tRFC
-  and hand-back thresholds of the command path, which the sequencer's bound
-  checker asserts in the coverage runs
+- The WRTR data request and the controller write-data check of the command
+  path, which the sequencer's bound checker asserts in the coverage runs
+- The hand-back where REFRESH or PHYUPD is written, the controller issues a
+  command, an engine offers a REF or a second grant arrives between the
+  job's end and the hand-back. A controller command there breaks the bus
+  rules, the update controller gives no second grant while a request is
+  high, and no engine issues REF. A write there can move the REF that the
+  hand-back was timed against (Pathankot-PHY Slice Design Description,
+  section 3.9).
+- A bound on the time from a job's last step to its hand-back, for which the
+  interface specification gives no figure
 - MIN_INTERVAL, the verify rule, retrain escalation and the retrain request
   bound of the update controller, which its unit tests cover
 - Progress of a retrain or eye-scan window, whose end is the sequencer's
