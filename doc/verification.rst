@@ -223,7 +223,7 @@ DRAM                    RD and WR timing, write CRC, illegal pairs written as
 3.1 Clock loop
 --------------
 
-The harness holds the Verilated ``pk_slice`` with the bound port checker,
+The harness holds the Verilated ``pk_slice`` with the bound checkers,
 the channel model, the DRAM model, the APB driver and the controller model.
 Clock *x* is the interval after rising edge *x*, and an input driven in
 clock *x* is sampled by the slice at edge *x* + 1. Each clock is run in the
@@ -388,7 +388,7 @@ settings in small ranges and checks every property as an immediate assertion
 against a reference written from the specification. The wrapper starts in
 reset, and reset may assert again in any later clock. The same properties are
 written as concurrent assertions in a checker bound to each unit, which the
-simulator runs with the unit and top-level tests.
+simulator runs with the top-level tests.
 
 Where a wrapper assumes the behaviour of a neighbouring unit, that unit's
 proof asserts the same rule on its outputs and its bound checker asserts it
@@ -830,16 +830,39 @@ a burst command issued in its own clock (fault ``ctl_swap_on_issue``) passes
 ``swap_with_command`` and every other unit test, because that test keeps
 lanes busy from earlier traffic.
 
-The checkers of ``dv/formal`` are bound into every top-level build by the
-testbench makefile, with the port checker, the drift tracker's checker and
-the cover points of the test plan, so every run of ``make test`` checks the
-proved properties at full size. The command path and refresh gap checkers
-have no unit testbench, so they run only with the top-level tests. Under the simulator, seven top-level runs were made
-with all seven checkers bound (seed 1 of ``traffic``, ``update_cost``,
-``rollback_once``, ``monitor_exact``, ``track_drift``, ``alarm_mid_update``
-and ``update_refresh``). Six passed and no checker assertion fired.
-``track_drift`` reached the 600-second run limit in its tracking phase, with
-no assertion up to then.
+Every checker in ``dv/sva`` and every simulation copy of a formal property
+in ``dv/formal`` is bound into every top-level build (the full build, the
+minimal build and the build of the second code table) and into the coverage
+build, so every run of ``make test`` checks the unit rules and the proved
+properties at full size. The list is taken from the two folders by
+``dv/checkers.mk``, which the testbench and coverage makefiles and lint
+read, so a new checker file needs no makefile change. The minimal build
+does not elaborate the eye scanner and the drift tracker, and Verilator and
+slang leave out a bind whose target module is not in the design. The unit
+testbenches bind only the checker of their own unit. The command path and
+refresh gap checkers have no unit testbench, so they run only with the
+top-level tests.
+
+The checkers slow the plain test model by about a quarter. The table below
+gives the wall time of three runs before and after every checker was bound.
+Before, the build held the port checker, the drift tracker's checker, the
+checkers of ``dv/formal`` and the test plan's cover points. Each pair ran
+side by side on a loaded machine, so the ratio means more than the times.
+
+====================  ==========  ==========  =====
+Run (seed 1)          Before      After       Ratio
+====================  ==========  ==========  =====
+``train_accuracy``    11.9 s      14.7 s      1.24
+``update_cost``       98.3 s      119.7 s     1.22
+``track_drift``       224.5 s     279.9 s     1.25
+====================  ==========  ==========  =====
+
+Under the simulator, seven top-level runs were made with the seven
+checkers of ``dv/formal`` that existed then (seed 1 of ``traffic``,
+``update_cost``, ``rollback_once``, ``monitor_exact``, ``track_drift``,
+``alarm_mid_update`` and ``update_refresh``). Six passed and no checker
+assertion fired. ``track_drift`` reached the 600-second run limit in its
+tracking phase, with no assertion up to then.
 
 4.6 Limits
 ----------
@@ -849,9 +872,10 @@ The proofs leave out the following:
 - Gate depths above 7 clocks, which the bound checker covers in simulation at
   every setting
 - A change of CMD_DELAY while commands are in flight
-- The WRTR data request, the controller write-data check, and the tRFC
-  and hand-back thresholds of the command path, which the sequencer's bound
-  checker asserts in the coverage runs
+- The WRTR data request and the tRFC and hand-back thresholds of the
+  command path, which the sequencer's bound checker asserts in every
+  top-level run
+- The controller write-data check (PROTO bit 2), which no checker asserts
 - MIN_INTERVAL, the verify rule, retrain escalation and the retrain request
   bound of the update controller, which its unit tests cover
 - Progress of a retrain or eye-scan window, whose end is the sequencer's
@@ -956,8 +980,8 @@ one source location are joined over every instance and build.
 
 The target fails when lines or branches of the RTL are under 90%, or when a
 cover point of the test plan (section 7 of the test plan) is missing from
-the build or never hit. Cover points of other checkers are reported, and one
-that is in the build but never hit fails the target as well. The report
+the build or never hit. The coverage build binds every checker, so the
+cover points of the other checkers are held to the same rule. The report
 gives the figures per file and per unit, every cover point with its count,
 and a last line of the form ``coverage: lines L%, branches B%, test plan
 cover points N of M hit, T s``.
