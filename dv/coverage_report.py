@@ -100,9 +100,9 @@ def main():
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--uncovered", help="file for the list of points never hit")
-    parser.add_argument("--sva", nargs="*", default=[], help="checkers with cover points")
+    parser.add_argument("--sva", nargs="*", default=[], help="checkers bound in the build")
     parser.add_argument("--plan", nargs="*", default=[],
-                        help="checkers whose cover points must all be in the build")
+                        help="checkers of the test plan's cover points")
     parser.add_argument("--start", type=int, help="start of the run, in seconds since the epoch")
     parser.add_argument("--rtl", nargs="*", default=[], help="RTL files expected in the data")
     options = parser.parse_args()
@@ -180,9 +180,9 @@ def main():
         if not waiver["used"]:
             print(f"{waiver['where']}: waiver matches no coverage point")
 
-    # Cover points, from the checker sources so that unbound ones show. A
-    # point of the test plan fails when it is missing or never hit, and any
-    # other point fails when its checker is in the build and it is never hit.
+    # Cover points, from the checker sources so that one missing from the
+    # data shows. Every checker is bound, so a point fails when it is
+    # missing or never hit.
     covers = read_covers(sorted(set(options.sva) | set(options.plan)))
     plan = set(options.plan)
     print()
@@ -191,8 +191,8 @@ def main():
     for (path, name), line in sorted(covers.items(), key=lambda item: (item[0][0], item[1])):
         where = f"{path}:{line} {name}"
         if (path, name) not in hits:
-            verdict = "not in the build"
-            missed += path in plan
+            verdict = "missing from the data"
+            missed += 1
         elif not hits[(path, name)]:
             verdict = "never hit"
             missed += 1
