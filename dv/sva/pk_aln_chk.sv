@@ -214,9 +214,12 @@ module pk_aln_chk (
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Both clocks in reset are sampled, because $past has no history at the
+  // first clock, and a reset that is already low when the simulation starts
+  // acts only at the first edge.
   a_reset_quiet: assert property (
       disable iff (1'b0)
-      !rst_n && $past(!rst_n) |-> !aln_rx_valid && !aln_tag_err && !afe_tx_en && aln_busy == '0
+      !rst_n ##1 !rst_n |-> !aln_rx_valid && !aln_tag_err && !afe_tx_en && aln_busy == '0
   );
 
 endmodule
