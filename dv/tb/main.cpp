@@ -50,13 +50,21 @@ int main(int argc, char** argv) {
   pk::set_command_args(static_cast<int>(args.size()), args.data());
 
   pk::TestArgs run;
-  run.name         = name;
-  run.seed         = seed.empty() ? 1 : std::strtoull(seed.c_str(), nullptr, 0);
+  run.name           = name;
+  run.seed           = seed.empty() ? 1 : std::strtoull(seed.c_str(), nullptr, 0);
+  std::string soak   = plusarg(argc, argv, "soak");
+  if (!soak.empty()) run.soak = std::strtoll(soak.c_str(), nullptr, 0);
   std::string code = plusarg(argc, argv, "code");
   if (!code.empty()) pk::LineCode::set_path(code);
 
   std::printf("TEST %s seed %llu\n", name.c_str(), static_cast<unsigned long long>(run.seed));
+  if (run.soak > 0) std::printf("NOTE %s: soak shortened to %lld\n", name.c_str(),
+                                static_cast<long long>(run.soak));
   int errors = pk::run_test(*test, run);
+  if (run.soak > 0 && !pk::soak_length_read()) {
+    std::printf("FAIL %s: +soak given to a test without a soak\n", name.c_str());
+    ++errors;
+  }
   if (errors == 0) {
     std::printf("PASS %s seed %llu\n", name.c_str(), static_cast<unsigned long long>(run.seed));
     return 0;

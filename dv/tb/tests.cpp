@@ -1171,6 +1171,17 @@ const TestInfo* find_test(const std::string& name) {
   return nullptr;
 }
 
+namespace {
+bool soak_read = false;
+}  // namespace
+
+int64_t soak_length(const TestArgs& args, int64_t full) {
+  soak_read = true;
+  return args.soak > 0 ? args.soak : full;
+}
+
+bool soak_length_read() { return soak_read; }
+
 int run_test(const TestInfo& test, const TestArgs& args) {
   try {
     return test.function(args);

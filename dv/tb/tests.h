@@ -14,7 +14,8 @@ class Harness;
 
 struct TestArgs {
   std::string name;
-  uint64_t    seed = 1;
+  uint64_t    seed   = 1;
+  int64_t     soak   = 0;  // from +soak=N, 0 for the test's own length
 };
 
 // A test returns its error count
@@ -36,6 +37,12 @@ const std::vector<TestInfo>& ref_tests();
 const std::vector<TestInfo>& hold_tests();
 const TestInfo*              find_test(const std::string& name);
 int                          run_test(const TestInfo& test, const TestArgs& args);
+
+// Soak length of a run in the test's own unit (clocks or updates), the
+// full length unless the run gives +soak=N. A run given +soak=N fails if
+// its test has no soak.
+int64_t soak_length(const TestArgs& args, int64_t full);
+bool    soak_length_read();
 
 void set_command_args(int argc, const char** argv);
 

@@ -383,11 +383,11 @@ const LatencySet kLeastWl  = {4, 4, 1, 1};
 // track_drift, track_drift_max
 // ============================================================================
 int test_track_drift(const TestArgs& args) {
-  return run_track_drift(args, kDefault, 500000, "track_drift");
+  return run_track_drift(args, kDefault, soak_length(args, 500000), "track_drift");
 }
 
 int test_track_drift_max(const TestArgs& args) {
-  return run_track_drift(args, kLargest, 200000, "track_drift_max");
+  return run_track_drift(args, kLargest, soak_length(args, 200000), "track_drift_max");
 }
 
 // ============================================================================
@@ -409,7 +409,7 @@ int test_train_latency(const TestArgs& args) {
       b.h.check(clocks <= kTrainLimit, "train_latency: training took %llu clocks",
                 static_cast<unsigned long long>(clocks));
       check_trained(b, "train_latency");
-      drift_and_judge(b, 120000, "train_latency");
+      drift_and_judge(b, soak_length(args, 120000), "train_latency");
     }
     b.h.finish();
     errors += b.h.errors();

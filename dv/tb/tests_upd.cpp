@@ -1208,9 +1208,11 @@ int run_update_cost(const TestArgs& args, int rl, int updates, const char* test)
   return close_update(b, test, 10 * static_cast<uint64_t>(updates));
 }
 
-int test_update_cost(const TestArgs& args) { return run_update_cost(args, 8, 1000, "update_cost"); }
+int test_update_cost(const TestArgs& args) {
+  return run_update_cost(args, 8, static_cast<int>(soak_length(args, 1000)), "update_cost");
+}
 int test_update_cost_rl16(const TestArgs& args) {
-  return run_update_cost(args, 16, 1000, "update_cost_rl16");
+  return run_update_cost(args, 16, static_cast<int>(soak_length(args, 1000)), "update_cost_rl16");
 }
 
 // ============================================================================
@@ -3169,6 +3171,7 @@ int test_both_eyes_closed(const TestArgs& args) {
   const char* test = "both_eyes_closed";
   Bench       b(args);
   const int   dead = 1 + static_cast<int>((args.seed * 5) % 14);
+  const auto  soak = static_cast<uint64_t>(soak_length(args, kClosedSoak));
   b.h.channel().set_closed(dead, true);
   b.h.reset();
   b.h.program_timing();
@@ -3215,7 +3218,7 @@ int test_both_eyes_closed(const TestArgs& args) {
   Controller& ctrl      = b.ctrl();
   ctrl.config().traffic = true;
   int64_t start         = b.now();
-  for (uint64_t run = 0; run < kClosedSoak; run += 10000) {
+  for (uint64_t run = 0; run < soak; run += 10000) {
     b.h.run(10000);
     uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
     b.h.check(alarms == 0, "%s: ALARMS 0x%05x at clock %lld with only the dead lane failing", test,
@@ -3235,7 +3238,7 @@ int test_both_eyes_closed(const TestArgs& args) {
   b.h.note("%s: %llu clocks of traffic, %llu reads compared on the other lanes, dead lane ILLEGAL "
            "%u, WINDOW %u, SLICE_WINDOW %u, CRC_RD %u/%u, CRC_WR %u/%u, %d tracking requests, %d "
            "clocks with a tracker change on the other lanes",
-           test, static_cast<unsigned long long>(kClosedSoak),
+           test, static_cast<unsigned long long>(soak),
            static_cast<unsigned long long>(b.inject.reads_compared), illegal, window, slice,
            crc_rd[0], crc_rd[1], crc_wr[0], crc_wr[1], b.watch.count(kTypeTrack, start), probed);
   b.h.check(probed > 0, "%s: the tracker changed no AFE code in the soak", test);
@@ -3259,8 +3262,9 @@ int test_both_eyes_closed(const TestArgs& args) {
     uint32_t count = b.apb().lane_rd(lane, PK_LN_ILLEGAL);
     b.h.check(count == 0, "%s: lane %d ILLEGAL %u, expected 0", test, lane, count);
   }
-  b.h.check(b.inject.reads_compared > 50000, "%s: %llu reads compared, expected more than 50000",
-            test, static_cast<unsigned long long>(b.inject.reads_compared));
+  b.h.check(b.inject.reads_compared > soak / 10, "%s: %llu reads compared, expected more than %llu",
+            test, static_cast<unsigned long long>(b.inject.reads_compared),
+            static_cast<unsigned long long>(soak / 10));
   b.h.check(!(irq & (PK_IRQ_ALARM | PK_IRQ_ESCALATION)), "%s: IRQ_STATUS 0x%03x", test, irq);
   b.h.check(retrain_state(b) == 0, "%s: retrain state %d", test, retrain_state(b));
   check_no_request(b, kTypeRetrain, start, test, "with only the dead lane failing");
