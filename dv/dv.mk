@@ -182,9 +182,12 @@ dv_seed = $(patsubst .%,%,$(suffix $(1)))
 dv_bin  = $(if $(filter %_alt,$(call dv_name,$(1))),$(DV_ALT_BIN), \
   $(if $(filter %_min,$(call dv_name,$(1))),$(DV_MIN_BIN),$(DV_BIN)))
 dv_env  = $(if $(filter %_alt,$(call dv_name,$(1))),env PK_CODE_VH=$(abspath $(DV_ALT_VH)),)
+# A run may take plusargs of its own from DV_ARGS_name.seed, which the test
+# list here never sets. Coverage uses them to shorten its soak runs.
 dv_cmd  = $(if $(filter models,$(call dv_name,$(1))),$(DV_MODEL_BIN), \
   $(call dv_env,$(1)) $(call dv_bin,$(1)) +test=$(call dv_name,$(1)) \
-  +verilator+rand+reset+2 +verilator+seed+$(call dv_seed,$(1)) +seed=$(call dv_seed,$(1)))
+  +verilator+rand+reset+2 +verilator+seed+$(call dv_seed,$(1)) +seed=$(call dv_seed,$(1)) \
+  $(DV_ARGS_$(1)))
 
 .PHONY: test build build-listed run FORCE
 
