@@ -3,12 +3,15 @@
 # apply.sh : run one mutant of the table against its test
 # ============================================================================
 # Usage: dv/mutants/apply.sh ID
+#        dv/mutants/apply.sh --base
 #
 # Copies rtl/ to build/mutants/ID/, applies row ID of dv/mutants/mutants.tsv
 # to the copy, builds the testbench on it and runs the row's test. Prints
 # one line, "ID killed", "ID survived" or "ID error REASON", and exits 0, 1
 # or 3 accordingly. Only a failing test kills: a build error, a wall-clock
-# time-out or a line that no longer matches gives no verdict.
+# time-out or a line that no longer matches gives no verdict. With --base,
+# builds the unchanged RTL in build/mutants/base with the rows' flags, which
+# fills the compiler cache before the rows start, and runs nothing.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -22,7 +25,7 @@ timeout_s=${MUTANT_TIMEOUT:-1800}
 cflags=${MUTANT_CFLAGS:--O0 -std=c++17}
 
 if [ -z "$id" ]; then
-  echo "usage: dv/mutants/apply.sh ID" >&2
+  echo "usage: dv/mutants/apply.sh ID | --base" >&2
   exit 2
 fi
 
@@ -32,24 +35,46 @@ no_verdict() {
 }
 
 # ----------------------------------------------------------------------------
+# Compiler cache
+# ----------------------------------------------------------------------------
+# Every row compiles the same testbench sources with the same flags, so the
+# objects come from a cache shared by the rows of one tree. The cache keys
+# on the source, every header that it includes and the flags, so an object
+# whose model headers the fault changed is compiled again. The generated
+# model is compiled one file per object, not in concatenated groups, because
+# a one-line fault changes only one or two of its files and every other
+# object then comes from the cache.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(pwd)/build/mutants/ccache}
+fi
+vflags="--output-groups 0"
+
+# ----------------------------------------------------------------------------
+# Unchanged build
+# ----------------------------------------------------------------------------
+if [ "$id" = --base ]; then
+  id=base
+  work=build/mutants/base
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -R rtl "$work/rtl"
+  if ! make -f dv/dv.mk --no-print-directory "$work/dv/obj_verilator/Vtb" \
+       DV_FILELIST="$work/rtl/pk_slice.f" DV_BUILD="$work/dv" DV_JOBS="${MUTANT_BUILD_JOBS:-2}" \
+       DV_CFLAGS="$cflags" DV_VFLAGS="$vflags" > "$work/build.log" 2>&1; then
+    no_verdict "build failed, see $work/build.log"
+  fi
+  echo "base built"
+  exit 0
+fi
+
+# ----------------------------------------------------------------------------
 # Row
 # ----------------------------------------------------------------------------
 # shellcheck source=dv/mutants/fault.sh
 . dv/mutants/fault.sh
 fault_row apply.sh
 [ -n "$test" ] || { echo "apply.sh: row $id names no test" >&2; exit 2; }
-
-# ----------------------------------------------------------------------------
-# Compiler cache
-# ----------------------------------------------------------------------------
-# Every row compiles the same testbench sources with the same flags, so the
-# objects come from a cache shared by the rows of one tree. The cache keys
-# on the source, every header that it includes and the flags, so an object
-# whose model headers the fault changed is compiled again.
-if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$(pwd)/build/mutants/ccache}
-fi
 
 # ----------------------------------------------------------------------------
 # Mutated copy
@@ -105,7 +130,8 @@ esac
 # Build and run
 # ----------------------------------------------------------------------------
 dv_args=(DV_FILELIST="$work/rtl/pk_slice.f" DV_BUILD="$work/dv" DV_TESTS="$test"
-         DV_TIMEOUT="$timeout_s" DV_JOBS="${MUTANT_BUILD_JOBS:-2}" DV_CFLAGS="$cflags")
+         DV_TIMEOUT="$timeout_s" DV_JOBS="${MUTANT_BUILD_JOBS:-2}" DV_CFLAGS="$cflags"
+         DV_VFLAGS="$vflags")
 
 if ! make -f dv/dv.mk --no-print-directory build-listed "${dv_args[@]}" > "$work/build.log" 2>&1; then
   no_verdict "build failed, see $work/build.log"

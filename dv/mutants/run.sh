@@ -27,18 +27,32 @@ order=$(for id in $first; do printf '%s\n' $ids | grep -x "$id" || true; done
         for id in $ids; do case " $first " in *" $id "*) ;; *) echo "$id" ;; esac; done)
 
 mkdir -p build/mutants
+
+# Unchanged model, built while the first proofs run. The rows that build a
+# model wait for it on a lock, so that they find the compiler cache filled
+# and compile only the files that their fault changed.
+exec 9> build/mutants/base.lock
+flock -x 9
+{
+  dv/mutants/apply.sh --base > build/mutants/base.verdict 2>&1 || cat build/mutants/base.verdict
+  flock -u 9
+} &
+base=$!
+exec 9>&-
+
 run_row() {
   local id=$1 test
   test=$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")
   case $test in
     '') echo "$id error the row names no test or proof" ;;
     proof | proof:*) dv/mutants/prove.sh "$id" ;;
-    *) dv/mutants/apply.sh "$id" ;;
+    *) flock -s build/mutants/base.lock true; dv/mutants/apply.sh "$id" ;;
   esac
 }
 export -f run_row
 export table
 printf '%s\n' $order | xargs -P "$jobs" -I{} bash -c 'run_row {} > build/mutants/{}.verdict 2>&1 || true'
+wait "$base" || true
 
 killed=0; proved=0; survived=0; none=0; bad=0
 for id in $ids; do
