@@ -46,6 +46,7 @@ run_row() {
   case $test in
     '') echo "$id error the row names no test or proof" ;;
     proof | proof:*) dv/mutants/prove.sh "$id" ;;
+    unit/*) dv/mutants/apply.sh "$id" ;;
     *) flock -s build/mutants/base.lock true; dv/mutants/apply.sh "$id" ;;
   esac
 }
