@@ -32,6 +32,7 @@ MACRO_LIBS   := $(LIB_DIR)/fakeram7_2048x39.lib
 DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 include tools/flow.mk
+include dv/checkers.mk
 include dv/formal/formal.mk
 include syn/pnr.mk
 
@@ -44,10 +45,14 @@ FORMAT      := verible-verilog-format --flagfile=.verible-format
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-VERILATOR_LINT := verilator --lint-only -Wall --default-language 1364-2005 \
+# The RTL is read as Verilog-2005 and the checkers, which every test build
+# binds, as SystemVerilog.
+VERILATOR_LINT := verilator --lint-only -Wall --default-language 1364-2005 +1800-2017ext+sv \
                   --top-module $(TOP) \
-                  lint/verilator.vlt -F $(FILELIST)
-SLANG_LINT     := slang --quiet -Werror --std 1364-2005 --top $(TOP) -F $(FILELIST)
+                  lint/verilator.vlt -F $(FILELIST) $(DV_CHECKERS)
+SLANG_LINT     := slang --quiet -Werror --std 1800-2017 \
+                  --map-keyword-version 1364-2005+.../*.v,.../*.vh \
+                  --top $(TOP) -F $(FILELIST) $(DV_CHECKERS)
 
 lint: lint-verilator lint-verilator-min lint-slang lint-slang-min
 

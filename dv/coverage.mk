@@ -9,10 +9,12 @@ COV_JOBS    ?= $(shell nproc)
 COV_WAIVERS := dv/coverage_waivers.txt
 COV_RTL     := $(wildcard rtl/*.v rtl/wrap/*.v)
 
-# Every checker source is read for its cover points, so the report also
-# names those of checkers that no build binds. The test plan's own points
-# must each be in the build and hit.
-COV_SVA     := $(wildcard dv/sva/*.sv dv/formal/*_sva.sv)
+include dv/checkers.mk
+
+# The report reads the cover points of every checker that the build binds,
+# and each must be in the data and hit. The test plan's own points are also
+# counted on their own.
+COV_SVA     := $(DV_CHECKERS)
 COV_PLAN    := dv/sva/pk_cover_chk.sv
 
 # The testbenches do not all save coverage, so a module bound into the top
@@ -105,9 +107,8 @@ coverage-run:
 # ----------------------------------------------------------------------------
 # Merge
 # ----------------------------------------------------------------------------
-# Only passing runs add coverage. The unit checkers are bound only in this
-# build, so a run that did not pass fails the target, unless the known
-# failures list it, and then it is left out. The counts of a run are found
+# Only passing runs add coverage. A run that did not pass fails the target,
+# unless the known failures list it, and then it is left out. The counts of a run are found
 # by its name in the data or log folder of its suite, and a passing run
 # without them fails the target.
 coverage-merge: coverage-run

@@ -19,6 +19,7 @@ DV_VFLAGS   ?=
 DV_TRACE    ?= 0
 
 include tools/flow.mk
+include dv/checkers.mk
 
 # ----------------------------------------------------------------------------
 # Sources
@@ -34,10 +35,7 @@ DV_SRCS    := $(DV_MODELS) \
               $(DV_TB)/tests_hold.cpp \
               $(DV_TB)/main.cpp
 DV_HDRS    := $(wildcard $(DV_TB)/*.h) sw/pk_regs.h
-# The port checker, the tracker's checker, the simulation copies of the
-# formal properties and the test plan's cover points
-DV_SVA     := dv/sva/pk_slice_chk.sv dv/sva/pk_dft_chk.sv \
-              $(wildcard dv/formal/*_prop_sva.sv) dv/sva/pk_cover_chk.sv
+DV_SVA     := $(DV_CHECKERS)
 DV_RTL     := $(wildcard rtl/*.v rtl/wrap/*.v rtl/include/*.vh) $(DV_FILELIST)
 
 # The second code table replaces the include file in a build of its own.
