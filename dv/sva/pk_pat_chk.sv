@@ -119,9 +119,11 @@ module pk_pat_chk (
     wire [EW-1:0] up = pat_res_up_err[EW*l+:EW];
     wire [EW-1:0] lo = pat_res_lo_err[EW*l+:EW];
 
+    // The sum of the two counts can pass the count's width
     a_res_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pat_res_valid |-> sym <= PK_SYMS && sym >= up && sym >= lo && sym <= up + lo);
+        pat_res_valid |-> sym <= PK_SYMS && sym >= up && sym >= lo &&
+        int'(sym) <= int'(up) + int'(lo));
   end
 
 endmodule
