@@ -13,6 +13,7 @@ module pk_tim_chk (
     input logic [ 17:0] tim_pass,
     input logic [  3:0] cfg_settle,
     input logic [  4:0] cfg_rl,
+    input logic [  3:0] cfg_wl,
     input logic [  3:0] cfg_cmd_delay,
     input logic [ 17:0] aln_busy,
     input logic         pat_mode_done,
@@ -38,9 +39,8 @@ module pk_tim_chk (
   localparam int DQL = PK_DQ_LANES;
   localparam int PW = PK_RXPH_W;
   localparam int TW = PK_TXPH_W;
-  // Kept equal to the margin and write latency assumed by the unit
+  // Kept equal to the margin of the unit
   localparam int SETTLE_MARGIN = 3;
-  localparam int WL_MIN = 1;
 
   // A step runs from an owned start to its done, an abort or loss of ownership
   logic active_q;
@@ -151,7 +151,7 @@ module pk_tim_chk (
 
   always_comb begin
     rd_need = int'(cfg_settle) + SETTLE_MARGIN - int'(cfg_cmd_delay) - int'(cfg_rl);
-    wr_need = int'(cfg_settle) + SETTLE_MARGIN - int'(cfg_cmd_delay) - WL_MIN;
+    wr_need = int'(cfg_settle) + SETTLE_MARGIN - int'(cfg_cmd_delay) - int'(cfg_wl);
   end
 
   wire take = tim_cmd_valid && tim_cmd_ready;
@@ -232,6 +232,7 @@ bind pk_tim pk_tim_chk u_pk_tim_chk (
     .tim_pass       (tim_pass),
     .cfg_settle     (cfg_settle),
     .cfg_rl         (cfg_rl),
+    .cfg_wl         (cfg_wl),
     .cfg_cmd_delay  (cfg_cmd_delay),
     .aln_busy       (aln_busy),
     .pat_mode_done  (pat_mode_done),
