@@ -31,17 +31,24 @@ COV_CFLAGS  := -std=c++17
 COV_TIMEOUT ?= 1800
 
 # ----------------------------------------------------------------------------
-# Runs of the top-level test list
+# Runs of the coverage list
 # ----------------------------------------------------------------------------
-# Coverage is taken on the full build, so the runs of the second code table
-# and of the minimal build are left out, and so is the model self-test.
+# The coverage list of dv/coverage_tests.mk is a subset of the top-level
+# test list, on the full build, and each of its runs must be in that list.
+# A soak run given a length there is shortened here only, by +soak=N.
+include dv/coverage_tests.mk
+
 cov_query = $(shell $(MAKE) -s --no-print-directory -f $(1) \
               --eval 'cov-print: ; @echo $$($(2))' cov-print 2>/dev/null)
 
-COV_TOP_ALL   := $(call cov_query,dv/dv.mk,DV_TESTS)
-COV_TOP_TESTS := $(foreach run,$(COV_TOP_ALL),\
-                   $(if $(filter models %_alt %_min,$(basename $(run))),,$(run)))
-COV_TOP_BIN   := $(COV_BUILD)/obj_verilator/Vtb
+COV_TOP_ALL    := $(call cov_query,dv/dv.mk,DV_TESTS)
+COV_TOP_TESTS  := $(COV_TESTS)
+COV_TOP_STRAY  := $(filter-out $(COV_TOP_ALL),$(COV_TOP_TESTS)) \
+                  $(foreach run,$(COV_TOP_TESTS),\
+                    $(if $(filter models %_alt %_min,$(basename $(run))),$(run)))
+COV_TOP_ARGS   := $(foreach run,$(COV_TOP_TESTS),\
+                    $(if $(COV_SOAK_$(run)),DV_ARGS_$(run)=+soak=$(COV_SOAK_$(run))))
+COV_TOP_BIN    := $(COV_BUILD)/obj_verilator/Vtb
 
 COV_DATA    := $(COV_BUILD)/data
 COV_MERGED  := $(COV_BUILD)/merged.dat
@@ -70,13 +77,16 @@ coverage-top:
 	@rm -rf $(COV_DATA) $(COV_BUILD)/results
 	@rm -f $(COV_TOP_BIN)
 	@mkdir -p $(COV_DATA)
-	@test -n "$(COV_TOP_TESTS)" || { echo "coverage: no top-level test list" >&2; exit 1; }
+	@test -n "$(COV_TOP_TESTS)" || { echo "coverage: no coverage list" >&2; exit 1; }
+	@test -z "$(strip $(COV_TOP_STRAY))" || \
+	  { echo "coverage: runs not in the full-build test list: $(strip $(COV_TOP_STRAY))" >&2; exit 1; }
 	@$(MAKE) -f dv/dv.mk --no-print-directory DV_BUILD=$(COV_BUILD) DV_JOBS=$(COV_JOBS) \
 	  DV_VFLAGS="$(COV_FLAGS) $(COV_OPT) $(call COV_SAVE,pk_slice)" DV_CFLAGS="$(COV_CFLAGS)" \
 	  $(COV_TOP_BIN) || true
 	@PK_COVERAGE_DIR=$(abspath $(COV_DATA)) \
 	  $(MAKE) -f dv/dv.mk --no-print-directory DV_BUILD=$(COV_BUILD) DV_JOBS=$(COV_JOBS) \
-	  DV_TESTS="$(COV_TOP_TESTS)" DV_TIMEOUT=$(COV_TIMEOUT) -j $(COV_JOBS) run || true
+	  DV_TESTS="$(COV_TOP_TESTS)" DV_LONG="$(COV_LONG)" $(COV_TOP_ARGS) \
+	  DV_TIMEOUT=$(COV_TIMEOUT) -j $(COV_JOBS) run || true
 
 coverage-units:
 	@rm -rf $(COV_BUILD)/aln/results $(COV_BUILD)/aln/logs $(COV_BUILD)/upd/results \
