@@ -19,7 +19,7 @@ waivers=dv/mutants/waivers.tsv
 jobs=${MUTANT_JOBS:-4}
 # The rows with the longest proof or run start first, so that the last rows
 # to start are short and no slot is left idle at the end.
-first=${MUTANT_FIRST:-m14 m19 m30 m25 m09 m15 m22 m32}
+first=${MUTANT_FIRST:-m14 m19 m30 m25 m09 m27 m02 m10 m12}
 
 ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
 [ -n "$ids" ] || { echo "run.sh: no rows in $table"; echo "0 killed, 0 proved equivalent, 0 survived, 0 without verdict"; exit 1; }
