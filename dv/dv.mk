@@ -160,9 +160,8 @@ DV_LOGS    := $(DV_BUILD)/logs
 DV_STATUS  := $(addprefix $(DV_RESULTS)/,$(addsuffix .status,$(DV_TESTS)))
 
 # The longest runs start first, so that a parallel run does not end on one
-# of them. The rest keep the order of the list. Coverage runs the same list
-# on its slower model, so the order follows the longer of the two times,
-# and every run that takes over a minute in either is named.
+# of them. The rest keep the order of the list. Coverage gives its own order
+# of its own list (COV_LONG).
 DV_LONG    ?= eye_scan.1 eye_scan.2 eye_scan_abort.1 track_drift.1 both_eyes_closed.1 \
               track_drift.2 track_drift.3 eye_scan_settle.1 train_latency.1 \
               track_range.1 aggressor_victim.1 eye_scan_refresh.1 eye_scan_training.1 \
