@@ -946,13 +946,42 @@ from the same text.
 ----------
 
 ``make coverage`` builds the full slice with Verilator's line and user
-coverage, runs the top-level test list on it and runs the unit testbenches
-of the alignment unit, the update controller and the codec (both code
-tables) with the same flags. The runs of the second code table and of the
-minimal build are left out of the top-level list, because the figure is
-taken on the full build. A bound module writes the counts of each run when
-its model finishes. Only runs that pass add their counts, and the counts of
-one source location are joined over every instance and build.
+coverage, runs the coverage list on it and runs the unit testbenches of the
+alignment unit, the update controller and the codec (both code tables) with
+the same flags. A bound module writes the counts of each run when its model
+finishes. Only runs that pass add their counts, and the counts of one source
+location are joined over every instance and build.
+
+The coverage list (``dv/coverage_tests.mk``) is a subset of the top-level
+test list on the full build. It was chosen from the counts of single runs:
+a run is listed when it hits lines, branches or cover points that no other
+listed run hits, and among runs that hit the same points the shortest on
+the instrumented model is kept. Every listed run must also be in the test
+list, which the target checks. No test leaves ``make test``, where every
+run, the soak runs at full length among them, is made with every checker
+bound.
+
+A soak run repeats the same tracking and update steps for its whole length,
+so its coverage is reached early, while its pass criteria (the tracking
+error over the whole drift, or a dead lane that never moves) need the full
+length. Such a run can take ``+soak=N`` in the coverage list only, and then
+runs its soak for N clocks (N updates for ``update_cost``). The soak tests
+are ``track_drift``, ``track_drift_max``, ``train_latency``,
+``update_cost``, ``update_cost_rl16`` and ``both_eyes_closed``. The soak
+runs of the coverage list are listed in the table below. The other soak
+tests added no point that the listed runs miss (``track_drift`` at 100,000
+clocks and ``track_drift_max`` at 50,000 were measured), so they are not in
+the list.
+
+======================  ===============  ===============
+Run                     make test        make coverage
+======================  ===============  ===============
+``both_eyes_closed.1``  500,000 clocks   100,000 clocks
+======================  ===============  ===============
+
+The shortened ``both_eyes_closed`` still holds the dead lane out of about 90
+tracking requests and a retrain of a healthy lane, and its read count must
+exceed a tenth of the soak, which is the full run's 50,000 at full length.
 
 The target fails when lines or branches of the RTL are under 90%, or when a
 cover point of the test plan (section 7 of the test plan) is missing from
@@ -975,35 +1004,29 @@ report.
 6.3 Results
 -----------
 
-The last run of ``make coverage`` was made on two cores of a shared machine
-and stopped after 86 minutes, while the tracking and eye-scan runs at the
-end of the list were still waiting. Four of those (``aggressor_victim``,
-``track_wrap``, ``track_range`` and ``eye_scan`` seed 1) were then run alone
-on the same instrumented build with the 1,800-second limit, and their counts
-were merged with the rest. The figures are listed in the table below.
+The coverage list was chosen from the counts of single runs of the test
+list on the instrumented build, before every checker was bound into it. The
+counts of 27 of its 33 runs, merged with those of the 40 unit runs, give the
+figures in the table below. The five eye-scan runs ``eye_scan``,
+``eye_scan_settle``, ``eye_scan_abort``, ``eye_scan_training`` and
+``eye_scan_denied`` (seed 1) are listed for the scanner's start, settle and
+abort paths, which the other runs miss, and the shortened
+``both_eyes_closed`` for the monitor checker's cover points. Their counts
+are not in these figures.
 
 =====================================  ===================  ==================
 Figure                                 Measured             Target
 =====================================  ===================  ==================
-Top-level runs counted                 59 of 74             all
-Top-level runs over the 600-second     5 (track_drift       none
-limit of that run                      seeds 1 to 3,
-                                       both_eyes_closed,
-                                       update_cost_rl16)
-Top-level runs not made                10 (tracking and     none
-                                       eye-scan tests)
-Unit runs counted                      40 of 40             all
-Lines of the RTL                       555 of 579, 95.9%    90%
-Branches of the RTL                    960 of 1,006, 95.4%  90%
-Eye scanner lines and branches         72.7% and 84.4%      counted in the
-                                                            total
-Cover points of the test plan hit      17 of 17             all
-Build of the instrumented slice        15 minutes           none
+Lines of the RTL                       98.1%                90%
+Branches of the RTL                    96.4%                90%
+Least unit other than the eye          90.0% (monitor       90%
+scanner                                branches)
+Eye scanner lines and branches         86.4% and 89.1%      90%
+Cover points of the test plan hit      18 of 18             all
 =====================================  ===================  ==================
 
-The target passes on these runs. The instrumented model runs several times
-slower than the plain build, so its run limit is now 1,800 seconds, and a
-whole run of the list takes well over an hour on two cores.
+These are the same points that all 79 measured runs of the test list hit
+together. The monitor checker's cover points were not in that build.
 
 7 Mutants
 =========
@@ -1037,29 +1060,57 @@ no longer builds or its line is gone.
 7.2 Runs
 --------
 
-``make mutants`` runs four rows at a time and ends with the line ``N killed,
-P proved equivalent, M survived, K without verdict``. The rows named in
-MUTANT_FIRST start first, because their runs or proofs are the longest. A
-mutated model is compiled at -O0, which takes about half the processor time
-of an -O1 build (214 s against 381 s), while every named test still ends
-well inside its limit. The testbench objects are the same for every row, so
-they come from a compiler cache in ``build/mutants/ccache``, which keys on
-the preprocessed source and the flags. The original side of the proofs is
+``make mutants`` runs MUTANT_JOBS rows at a time and ends with the line ``N
+killed, P proved equivalent, M survived, K without verdict``. Every row that
+names a test runs the shortest test of the test list that kills it, by its
+run time on the mutated model. The candidates for a row were its former test
+and the shorter tests that reach its unit, each run on the mutated model, and
+only a failing check, a checker assertion or the harness's cycle watchdog
+counted as a kill. A run stopped at the wall-clock limit did not count. Rows
+whose verdict is a proof stay proofs. The rows whose test changed are listed
+in the table below, with the run times measured on a loaded machine. The
+former test's time is that of ``train_accuracy.1`` on row m09, which it
+kills.
+
+=====  ======================  ========  ========================  ========
+Row    Former test             Time      Test                      Time
+=====  ======================  ========  ========================  ========
+m08    ``reg_reset.1``         2 s       ``smoke.1``               1 s
+m15    ``train_accuracy.1``    330 s     ``rollback_read_phase.1`` 4 s
+m22    ``train_accuracy.1``    330 s     ``rollback_read_phase.1`` 38 s
+m32    ``train_accuracy.1``    330 s     ``rollback_read_phase.1`` 65 s
+=====  ======================  ========  ========================  ========
+
+A mutated model is compiled at -O0, because the build of a row costs more
+than the short tests that now kill most rows. Before the rows start, the
+unchanged RTL is built once with the rows' flags (``apply.sh --base``), and
+the rows that build the slice wait for it on a lock while the first proofs
+run. The generated model is compiled one file per object, not in
+concatenated groups, and every object goes through a compiler cache in
+``build/mutants/ccache``, which keys on the preprocessed source and the
+flags. A one-line fault changes at most two of the generated files, so a
+row compiles only those and spends the rest of its build in Verilator and
+the link (65 s of processor time against 256 s for a build with an empty
+cache). The cache sits inside ``build/``, so a clean clone with an empty
+home folder fills it in the same run. The original side of the proofs is
 elaborated once, by the first proof row, while the others wait on a lock.
-The scripts' environment variables are listed in the table below.
+The rows named in MUTANT_FIRST start first, because their proofs or runs are
+the longest. The scripts' environment variables are listed in the table below.
 
 ======================  ==========================  ================================
 Variable                Default                     Use
 ======================  ==========================  ================================
 MUTANT_JOBS             4                           Rows run at the same time
-MUTANT_FIRST            m14 m09 m19 m20 m10 m30     Rows started ahead of the table
-                        m02                         order
+                                                    (CI sets it from the cores)
+MUTANT_FIRST            m14 m19 m30 m25 m09 m27     Rows started ahead of the table
+                        m02 m10 m12                 order
 MUTANT_TIMEOUT          1800                        Seconds before a row's run is
                                                     stopped without a verdict
 MUTANT_PROOF_TIMEOUT    1200                        Seconds before a proof is
                                                     stopped without a verdict
 MUTANT_CFLAGS           -O0 -std=c++17              Flags of the mutated model
-MUTANT_BUILD_JOBS       2                           Compile jobs of one row
+MUTANT_BUILD_JOBS       2                           Compile jobs of one row (CI
+                                                    sets it from the cores)
 ======================  ==========================  ================================
 
 8 Continuous Integration
@@ -1071,18 +1122,40 @@ MUTANT_BUILD_JOBS       2                           Compile jobs of one row
 CI runs ``.ci/run`` in a fresh clone of the repository. The script installs
 the packages that the testbench build needs, checks that the preinstalled
 tools are on the path, and then runs the six targets of the test command in
-four lanes at once: lint, elab and formal one after the other in the first,
-and coverage, test and mutants in a lane each. Every target runs even after
-another has failed, and writes its log to ``build/ci``.
+lanes at once. Every target runs even after another has failed, and writes
+its log to ``build/ci``. The lanes and every job count follow the number of
+cores that ``nproc`` reports, which also follows a CPU affinity mask
+(``taskset``), as listed in the table below.
+
+==================  ====================================  ====================================
+Cores               4 or more                             2 or 3
+==================  ====================================  ====================================
+Lanes               lint, elab, formal / coverage /       coverage, lint, elab, formal /
+                    test / mutants                        test, mutants
+Coverage jobs       all cores                             all cores
+Test jobs           all cores                             all cores
+Mutant rows         half the cores                        all cores
+Formal and elab     half the cores                        one
+jobs
+Priority            coverage, lint, elab and formal at    the first lane at nice 0, test at
+                    nice 0, mutants at nice 2, test at    nice 5 and mutants at nice 2
+                    nice 5
+==================  ====================================  ====================================
 
 Coverage has the longest chain of work, an instrumented build followed by runs
 several times slower than those of the plain model, so it runs at the normal
-priority. The test lane runs at nice 5 and takes the cores that coverage
-leaves idle. The mutant lane runs at nice 2, because its first rows are long
-chains of a single process (a model build and a long run, or two elaborations
-and a proof) that must not wait for the short test runs. Within the test and
-coverage lanes the runs of DV_LONG start first, in the order of their longer
-time, and within the mutant lane the rows of MUTANT_FIRST do.
+priority and the other lanes take the cores that it leaves idle. With four
+lanes, the mutant lane runs at nice 2, because its first rows are long chains
+of a single process (a proof or a long run) that must not wait for the short
+test runs. With two or three cores, four lanes would keep several compilers
+and models resident on each core, so two lanes share the machine. Each is
+started with every core as its job count, so that either takes the whole
+machine once the other has ended. Within the test and coverage lanes the
+runs of DV_LONG and COV_LONG start first, and within the mutant lane the rows
+of MUTANT_FIRST do.
+
+The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
+.ci/run``), and aims at 30 minutes on eight.
 
 The summary gives each target's verdict, its wall time and its processor time,
 which is the user and system time of every process that the target waited for.
