@@ -1072,14 +1072,14 @@ in the table below, with the run times measured on a loaded machine. The
 former test's time is that of ``train_accuracy.1`` on row m09, which it
 kills.
 
-=====  ======================  ========  ========================  ========
-Row    Former test             Time      Test                      Time
-=====  ======================  ========  ========================  ========
-m08    ``reg_reset.1``         2 s       ``smoke.1``               1 s
-m15    ``train_accuracy.1``    330 s     ``rollback_read_phase.1`` 4 s
-m22    ``train_accuracy.1``    330 s     ``rollback_read_phase.1`` 38 s
-m32    ``train_accuracy.1``    330 s     ``rollback_read_phase.1`` 65 s
-=====  ======================  ========  ========================  ========
+=====  ======================  ========  ===========================  ========
+Row    Former test             Time      Test                         Time
+=====  ======================  ========  ===========================  ========
+m08    ``reg_reset.1``         2 s       ``smoke.1``                  1 s
+m15    ``train_accuracy.1``    330 s     ``rollback_read_phase.1``    4 s
+m22    ``train_accuracy.1``    330 s     ``rollback_read_phase.1``    38 s
+m32    ``train_accuracy.1``    330 s     ``rollback_read_phase.1``    65 s
+=====  ======================  ========  ===========================  ========
 
 A mutated model is compiled at -O0, because the build of a row costs more
 than the short tests that now kill most rows. Before the rows start, the
