@@ -1006,13 +1006,16 @@ report.
 
 The coverage list was chosen from the counts of single runs of the test
 list on the instrumented build, before every checker was bound into it. The
-counts of 27 of its 33 runs, merged with those of the 40 unit runs, give the
-figures in the table below. The five eye-scan runs ``eye_scan``,
-``eye_scan_settle``, ``eye_scan_abort``, ``eye_scan_training`` and
-``eye_scan_denied`` (seed 1) are listed for the scanner's start, settle and
-abort paths, which the other runs miss, and the shortened
-``both_eyes_closed`` for the monitor checker's cover points. Their counts
-are not in these figures.
+counts of 27 of its 32 runs, merged with those of the 40 unit runs, give the
+figures in the table below. The four eye-scan runs ``eye_scan_settle``,
+``eye_scan_abort``, ``eye_scan_training`` and ``eye_scan_denied`` (seed 1)
+are listed for the scanner's start, settle and abort paths, which the other
+runs miss, and the shortened ``both_eyes_closed`` for the monitor checker's
+cover points. Their counts are not in these figures. The full scan
+(``eye_scan``) is left out, because its instrumented run took over 1,800
+seconds on a loaded machine, the run limit of the target, and each scanner
+path that the other runs miss is the subject of one of the four shorter
+scans.
 
 =====================================  ===================  ==================
 Figure                                 Measured             Target

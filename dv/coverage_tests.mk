@@ -34,7 +34,6 @@ COV_TESTS := \
   track_retrain_hold.1 \
   escalation.1 \
   both_eyes_closed.1 \
-  eye_scan.1 \
   eye_scan_settle.1 \
   eye_scan_abort.1 \
   eye_scan_training.1 \
@@ -53,7 +52,7 @@ COV_SOAK_both_eyes_closed.1 := 100000
 # Long runs first, by their time on the instrumented model
 # ----------------------------------------------------------------------------
 COV_LONG := \
-  track_range.1 eye_scan.1 eye_scan_settle.1 eye_scan_abort.1 eye_scan_training.1 \
+  track_range.1 eye_scan_settle.1 eye_scan_abort.1 eye_scan_training.1 \
   eye_scan_denied.1 track_rl16.1 both_eyes_closed.1 track_retrain_hold.1 escalation.1 \
   eye_scan_dead_lane.1 bad_override_alarm.1 retrain_drain.1 gap_last_restore.1 \
   update_refresh_verify.1 alarm_retrain.1 monitor_exact.1
