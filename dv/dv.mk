@@ -160,9 +160,8 @@ DV_LOGS    := $(DV_BUILD)/logs
 DV_STATUS  := $(addprefix $(DV_RESULTS)/,$(addsuffix .status,$(DV_TESTS)))
 
 # The longest runs start first, so that a parallel run does not end on one
-# of them. The rest keep the order of the list. Coverage runs the same list
-# on its slower model, so the order follows the longer of the two times,
-# and every run that takes over a minute in either is named.
+# of them. The rest keep the order of the list. Coverage gives its own order
+# of its own list (COV_LONG).
 DV_LONG    ?= eye_scan.1 eye_scan.2 eye_scan_abort.1 track_drift.1 both_eyes_closed.1 \
               track_drift.2 track_drift.3 eye_scan_settle.1 train_latency.1 \
               track_range.1 aggressor_victim.1 eye_scan_refresh.1 eye_scan_training.1 \
@@ -180,9 +179,12 @@ dv_seed = $(patsubst .%,%,$(suffix $(1)))
 dv_bin  = $(if $(filter %_alt,$(call dv_name,$(1))),$(DV_ALT_BIN), \
   $(if $(filter %_min,$(call dv_name,$(1))),$(DV_MIN_BIN),$(DV_BIN)))
 dv_env  = $(if $(filter %_alt,$(call dv_name,$(1))),env PK_CODE_VH=$(abspath $(DV_ALT_VH)),)
+# A run may take plusargs of its own from DV_ARGS_name.seed, which the test
+# list here never sets. Coverage uses them to shorten its soak runs.
 dv_cmd  = $(if $(filter models,$(call dv_name,$(1))),$(DV_MODEL_BIN), \
   $(call dv_env,$(1)) $(call dv_bin,$(1)) +test=$(call dv_name,$(1)) \
-  +verilator+rand+reset+2 +verilator+seed+$(call dv_seed,$(1)) +seed=$(call dv_seed,$(1)))
+  +verilator+rand+reset+2 +verilator+seed+$(call dv_seed,$(1)) +seed=$(call dv_seed,$(1)) \
+  $(DV_ARGS_$(1)))
 
 .PHONY: test build build-listed run FORCE
 

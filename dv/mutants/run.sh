@@ -19,7 +19,7 @@ waivers=dv/mutants/waivers.tsv
 jobs=${MUTANT_JOBS:-4}
 # The rows with the longest proof or run start first, so that the last rows
 # to start are short and no slot is left idle at the end.
-first=${MUTANT_FIRST:-m14 m09 m19 m20 m10 m30 m02}
+first=${MUTANT_FIRST:-m14 m19 m30 m25 m09 m27 m02 m10 m12}
 
 ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
 [ -n "$ids" ] || { echo "run.sh: no rows in $table"; echo "0 killed, 0 proved equivalent, 0 survived, 0 without verdict"; exit 1; }
@@ -27,18 +27,33 @@ order=$(for id in $first; do printf '%s\n' $ids | grep -x "$id" || true; done
         for id in $ids; do case " $first " in *" $id "*) ;; *) echo "$id" ;; esac; done)
 
 mkdir -p build/mutants
+
+# Unchanged model, built while the first proofs run. The rows that build a
+# model wait for it on a lock, so that they find the compiler cache filled
+# and compile only the files that their fault changed.
+exec 9> build/mutants/base.lock
+flock -x 9
+{
+  dv/mutants/apply.sh --base > build/mutants/base.verdict 2>&1 || cat build/mutants/base.verdict
+  flock -u 9
+} &
+base=$!
+exec 9>&-
+
 run_row() {
   local id=$1 test
   test=$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")
   case $test in
     '') echo "$id error the row names no test or proof" ;;
     proof | proof:*) dv/mutants/prove.sh "$id" ;;
-    *) dv/mutants/apply.sh "$id" ;;
+    unit/*) dv/mutants/apply.sh "$id" ;;
+    *) flock -s build/mutants/base.lock true; dv/mutants/apply.sh "$id" ;;
   esac
 }
 export -f run_row
 export table
 printf '%s\n' $order | xargs -P "$jobs" -I{} bash -c 'run_row {} > build/mutants/{}.verdict 2>&1 || true'
+wait "$base" || true
 
 killed=0; proved=0; survived=0; none=0; bad=0
 for id in $ids; do
