@@ -383,6 +383,25 @@ the retrain loads new live values. From the grant until the next tracked gap
 starts, every lane clears its votes, its references and both baselines, so
 the tracker resumes as it does after the first training.
 
+A TRACK change is handled in the same way, with the baselines and a pending
+verify kept. The tracker registers HYSTERESIS, D_MARGIN, D_FLOOR and RANGE
+twice on entry and compares the two copies, so the change strobe
+(``retune``) is a flop and rises in the clock in which the lanes take the
+new values. Before that clock every vote and probe of a lane was formed
+from the old values, and a gap that ends then posts its steps. From the
+clock after it the gap in hand is abandoned, so it still verifies a
+pending swap but probes no further pair and posts nothing, and every lane
+holds its accumulators and references clear until the next tracked gap
+starts (``revote``). Without the clear, votes gathered at HYSTERESIS 7 kept
+an accumulator at up to six, and a lane stepped on the next decision after
+the level was lowered to 2, even against its vote. Held steps are dropped
+at the change, and steps that a gap ending in the clock of the change keeps
+for later are dropped in the clock after it. A clear TRACK.ENABLE acts as a
+retrain grant: the gap in hand ends as after a swap, a pending verify is
+cancelled, and every lane clears its votes, references and baselines until
+the next tracked gap. A change of RANGE moves no setting, because the clamp
+window is compared with the live value afresh at every probe.
+
 3.5 Threshold calibration
 -------------------------
 

@@ -519,6 +519,54 @@ The tracker uses the training FIFO only for its own write-phase probes. Its
 RDTR bursts in FIFO mode pop only entries that it has written, so none of them
 finds the FIFO empty.
 
+5.8 Tracking settings changed in operation
+------------------------------------------
+
+Software can write TRACK at any time. A field counts as changed when a write
+gives it a new value, and a write that changes no field has no effect. In the
+rules below, clock *a* is the access phase of the write.
+
+A change of HYSTERESIS, D_MARGIN, D_FLOOR or RANGE is used by the drift
+tracker from clock *a* + 3. Nothing that the tracker gathered or decided
+under the old values counts under the new ones:
+
+- A refresh gap handed back in clock *a* + 4 or earlier writes its steps into
+  shadow as usual.
+- A gap that the tracker started in clock *a* + 3 or earlier and hands back
+  after clock *a* + 4 writes no step into shadow. It still verifies a pending
+  swap.
+- Every step decided in an earlier gap and not yet written is dropped.
+- The first gap started in clock *a* + 4 or later begins with no vote and
+  no reference, and the gaps after it gather votes from there as usual.
+
+The swap baselines and a verify still due are kept, because they do not
+depend on these fields. The effect of each field is given in the table
+below.
+
+==========  ====================================================================
+Field       Effect of a change
+==========  ====================================================================
+ENABLE      Cleared: the tracker takes no further refresh gap. A gap in use
+            that is handed back after clock *a* + 2 writes no step into shadow
+            and verifies nothing, so no lane is rolled back from clock *a* + 3
+            on. Every step not yet written is dropped, a verify still due is
+            cancelled, and the votes, references and baselines of every lane
+            are cleared. Set again: the tracker resumes from the next refresh
+            gap as it does after training.
+HYSTERESIS  The votes are counted again from zero, so a setting moves only
+            after HYSTERESIS votes at the new level, whether it was raised or
+            lowered.
+D_MARGIN    The probe distance D is sized anew. The votes, and the error sums
+            that one-sided probes are compared with, were taken at the old D
+            and are cleared.
+D_FLOOR     The limit flag is judged at the new floor from the next probe. The
+            votes are counted again from zero.
+RANGE       No setting is moved by the change. A setting that lies outside its
+            trained value plus or minus the new RANGE steps only toward that
+            range, and a step away from it is not posted and sets the clamp
+            flag (CLAMP interrupt).
+==========  ====================================================================
+
 6 DRAM Command Port and DRAM Behaviour
 ======================================
 
@@ -730,7 +778,8 @@ Offset  Name            Type  Reset     Fields
 0x054   RESTORE_GATE    RW    0         [5:0] gate delay loaded by RESTORE_START
 0x060   TRACK           RW    00402035  [0] ENABLE (1), [3:1] HYSTERESIS (2),
                                         [11:4] D_MARGIN (3), [15:12] D_FLOOR (2),
-                                        [23:16] RANGE (64)
+                                        [23:16] RANGE (64), changes in operation
+                                        in section 5.8
 0x064   VERIFY          RW    2         [7:0] ROLLBACK_MARGIN
 0x080   MON_CFG         RW    0000010A  [3:0] BUCKET_LOG2 (10), [8] ALARM_EN (1)
 0x084   LANE_ALARM      RW    00000040  [15:0] lane alarm level (64)

@@ -762,6 +762,7 @@ c_probe_clip             Probe decision with one side clipped at its range   tra
 c_threshold_range_end    Threshold held at the floor near a DAC range end    track_range
 c_rollback               Lane rolled back after a swap                       rollback_once
 c_retrain_held           Retrain granted while the tracker holds steps       track_retrain_hold
+c_track_config_change    TRACK changed while the tracker uses a refresh gap  track_config_change
 c_lane_dead              Lane marked dead with both eyes closed              dead_lane,
                                                                              both_eyes_closed
 =======================  ==================================================  ======================

@@ -647,7 +647,32 @@ a_release           In every gap that it owns, the tracker pulses
                     ``seq_gap_left`` is 1, so the sequencer never has to take
                     the bus back at the gap's end
 a_cmd_owned         The tracker offers a command only while it owns the gap
+a_retrain_post      Nothing is posted from a retrain grant up to the next
+                    tracked gap
+a_retrain_drop      The first tracked gap after a retrain grant starts with
+                    no step pending in the lanes
+a_retrain_forget    The lanes forget votes, references and baselines from a
+                    retrain grant up to the next tracked gap
+a_retune_post       Nothing is posted from the clock after a TRACK change up
+                    to the next tracked gap
+a_retune_drop       The first tracked gap after a TRACK change starts with no
+                    step pending, or drops it in its first clock
+a_retune_revote     The lanes clear their votes and references from the clock
+                    after a TRACK change up to the next tracked gap
+a_disable_post      Nothing is posted from the clock after a clear
+                    TRACK.ENABLE up to the next tracked gap
+a_disable_verify    A verify runs only for a swap made with TRACK.ENABLE set
+                    after the last clear TRACK.ENABLE or retrain grant
+a_disable_drop      The first tracked gap after a clear TRACK.ENABLE starts
+                    with no step pending, or drops it in its first clock
+a_disable_forget    The lanes forget votes, references and baselines from the
+                    clock after a clear TRACK.ENABLE up to the next tracked
+                    gap
 ==================  ==========================================================
+
+The wrapper counts a lane's step as pending from the decide strobe until a
+post or a drop, as the lanes do. ``retune`` and ``cfg_trk_en`` are free in
+every clock, so TRACK may change at any point of a gap.
 
 The tracker's hand-back is registered, so it needs a gap with at least two
 clocks left at ``seq_gap_start``. The sequencer grants no shorter gap

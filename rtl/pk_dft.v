@@ -109,28 +109,41 @@ module pk_dft (
   // ==========================================================================
   // Configuration for the lanes
   // ==========================================================================
-  reg [2:0] hyst_q;
-  reg [7:0] d_margin_q;
-  reg [3:0] floor_q;
-  reg [7:0] range_q;
-  reg [7:0] rb_margin_q;
-  reg [7:0] pass_tol_q;
+  localparam integer TRACK_W = 23;
 
+  reg  [TRACK_W-1:0] track_in_q;
+  reg  [        2:0] hyst_q;
+  reg  [        7:0] d_margin_q;
+  reg  [        3:0] floor_q;
+  reg  [        7:0] range_q;
+  reg  [        7:0] rb_margin_q;
+  reg  [        7:0] pass_tol_q;
+  reg                retune_q;
+
+  wire [TRACK_W-1:0] track_lane = {hyst_q, d_margin_q, floor_q, range_q};
+
+  // The lanes take a TRACK change in the clock of retune_q, one clock after
+  // it enters, so the sequencer can drop every step decided from the new
+  // values together with the votes gathered at the old ones.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      track_in_q  <= {TRACK_W{1'b0}};
       hyst_q      <= 3'd0;
       d_margin_q  <= 8'd0;
       floor_q     <= 4'd0;
       range_q     <= 8'd0;
       rb_margin_q <= 8'd0;
       pass_tol_q  <= 8'd0;
+      retune_q    <= 1'b0;
     end else begin
-      hyst_q      <= cfg_trk_hyst;
-      d_margin_q  <= cfg_trk_margin;
-      floor_q     <= cfg_trk_floor;
-      range_q     <= cfg_trk_range;
+      track_in_q  <= {cfg_trk_hyst, cfg_trk_margin, cfg_trk_floor, cfg_trk_range};
+      hyst_q      <= track_in_q[22:20];
+      d_margin_q  <= track_in_q[19:12];
+      floor_q     <= track_in_q[11:8];
+      range_q     <= track_in_q[7:0];
       rb_margin_q <= cfg_rb_margin;
       pass_tol_q  <= cfg_pass_tol;
+      retune_q    <= track_in_q != track_lane;
     end
   end
 
@@ -168,6 +181,7 @@ module pk_dft (
   wire           restore;
   wire           drop;
   wire           forget;
+  wire           revote;
   wire           add_centre;
   wire           add_loop;
   wire           add_plus;
@@ -202,6 +216,7 @@ module pk_dft (
       .upd_trk_hold  (upd_trk_hold),
       .upd_swap_evt  (upd_swap_evt),
       .upd_retrain_go(upd_retrain_go),
+      .retune        (retune_q),
       .tx_changed    (lane_tx_changed != {RXL{1'b0}}),
       .rolled_back   (dft_rollback != {RXL{1'b0}}),
       .dft_cmd_valid (dft_cmd_valid),
@@ -217,6 +232,7 @@ module pk_dft (
       .restore       (restore),
       .drop          (drop),
       .forget        (forget),
+      .revote        (revote),
       .add_centre    (add_centre),
       .add_loop      (add_loop),
       .add_plus      (add_plus),
@@ -282,6 +298,7 @@ module pk_dft (
           .restore       (restore),
           .drop          (drop),
           .forget        (forget),
+          .revote        (revote),
           .add_centre    (add_centre),
           .add_loop      (add_loop),
           .add_plus      (add_plus),

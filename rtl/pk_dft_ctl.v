@@ -29,6 +29,7 @@ module pk_dft_ctl (
     input wire        upd_trk_hold,
     input wire        upd_swap_evt,
     input wire        upd_retrain_go,
+    input wire        retune,
     input wire        tx_changed,
     input wire        rolled_back,
 
@@ -48,6 +49,7 @@ module pk_dft_ctl (
     output wire       restore,
     output wire       drop,
     output wire       forget,
+    output wire       revote,
     output wire       add_centre,
     output wire       add_loop,
     output wire       add_plus,
@@ -191,6 +193,8 @@ module pk_dft_ctl (
   reg  [       1:0] pat_mode_q;
   reg               swap_pend_q;
   reg               forget_q;
+  reg               revote_q;
+  reg               revoke_q;
   reg  [       3:0] age_q;
 
   wire              all_idle = aln_busy == {RXL{1'b0}};
@@ -454,12 +458,15 @@ module pk_dft_ctl (
   wire stale = swap_seen_q || upd_retrain_go;
   wire post_ok = end_now && !abandon_q && !stale;
   wire keep = keep_q != 2'd0;
-  // Held steps belong to the live values before a swap or a retrain, so
-  // either one or a disable between gaps drops them
-  wire discard = !active && (upd_retrain_go || (held_q && (upd_swap_evt || !cfg_trk_en)));
+  // Held steps belong to the live values and TRACK settings before a swap,
+  // a retrain or a change, so any of them or a disable between gaps drops
+  // them
+  wire discard = !active && (upd_retrain_go ||
+      (held_q && (upd_swap_evt || retune || revoke_q || !cfg_trk_en)));
   assign post        = post_ok && !keep;
   assign drop        = abort_now || (end_ready && (abandon_q || stale)) || discard;
   assign forget      = forget_q;
+  assign revote      = revote_q;
 
   assign verify_on   = verify_q && !stale;
   assign centre_meas = do_centre_q && centre_rd_q;
@@ -523,6 +530,8 @@ module pk_dft_ctl (
       mode_cur_q   <= PK_PM_PRBS;
       swap_pend_q  <= 1'b0;
       forget_q     <= 1'b0;
+      revote_q     <= 1'b0;
+      revoke_q     <= 1'b0;
       age_q        <= 4'd0;
       dft_gap_done <= 1'b0;
     end else begin
@@ -543,8 +552,9 @@ module pk_dft_ctl (
       end
 
       // A swap makes a verify due in the next gap. A retrain loads new live
-      // values and leaves nothing to verify.
-      if (upd_retrain_go) begin
+      // values and leaves nothing to verify, and with tracking disabled no
+      // verify is kept for later.
+      if (!cfg_trk_en || upd_retrain_go) begin
         swap_pend_q <= 1'b0;
       end else if (upd_swap_evt) begin
         swap_pend_q <= cfg_trk_en;
@@ -554,16 +564,30 @@ module pk_dft_ctl (
 
       // The lanes' votes, references and baselines belong to the live
       // values before a retrain, and are cleared from its grant up to the
-      // start of the next tracked gap
-      if (upd_retrain_go) begin
+      // start of the next tracked gap. Disabled tracking keeps none of them.
+      if (upd_retrain_go || !cfg_trk_en) begin
         forget_q <= 1'b1;
       end else if (gap_clear) begin
         forget_q <= 1'b0;
       end
 
+      // A change in the clock that ends a gap may leave steps held, and
+      // they are dropped in the next clock
+      revoke_q <= retune || !cfg_trk_en;
+
+      // Votes and references gathered under other TRACK settings
+      if (retune) begin
+        revote_q <= 1'b1;
+      end else if (gap_clear) begin
+        revote_q <= 1'b0;
+      end
+
+      // A TRACK change leaves the gap in hand to finish its verify and
+      // post nothing, because its lanes decide from both settings
       if (active) begin
-        hold_q      <= hold_q || upd_trk_hold;
-        swap_seen_q <= swap_seen_q || upd_swap_evt || upd_retrain_go;
+        hold_q      <= hold_q || upd_trk_hold || retune;
+        swap_seen_q <= swap_seen_q || upd_swap_evt || upd_retrain_go || !cfg_trk_en;
+        abandon_q   <= abandon_q || retune;
       end
 
       // Kind of the next gap. A gap that only verified its swap leaves the
@@ -622,9 +646,9 @@ module pk_dft_ctl (
               do_centre_q <= swap_pend_q && !kind_write && !tx_changed;
               do_loop_q   <= swap_pend_q && (kind_write || tx_changed);
               verify_q    <= swap_pend_q;
-              hold_q      <= upd_trk_hold;
+              hold_q      <= upd_trk_hold || retune;
               swap_seen_q <= upd_retrain_go;
-              abandon_q   <= 1'b0;
+              abandon_q   <= retune;
               checked_q   <= 1'b0;
               loop_wr_q   <= 1'b0;
               loop_rd_q   <= 1'b0;

@@ -16,6 +16,7 @@ module pk_dft_lane #(
     input wire       restore,
     input wire       drop,
     input wire       forget,
+    input wire       revote,
     input wire       add_centre,
     input wire       add_loop,
     input wire       add_plus,
@@ -684,7 +685,7 @@ module pk_dft_lane #(
       clamp_evt <= take && clamped && !clamp_q[d_par];
       limit_evt <= at_limit && !limit_q[d_par];
 
-      if (rollback || forget) begin
+      if (rollback || forget || revote) begin
         acc_q <= {ACC_W * PAR_N{1'b0}};
       end else if (take) begin
         acc_q[ACC_W*d_par+:ACC_W] <= (step_up || step_down) ? ACC_ZERO : acc_next;
@@ -695,7 +696,7 @@ module pk_dft_lane #(
       end
 
       // Reference for one-sided votes, averaged over the pairs
-      if (forget) begin
+      if (forget || revote) begin
         ref_ok_q <= {PAR_N{1'b0}};
       end else if (take && (d_mode == MODE_PAIR)) begin
         ref_q[REF_W*d_par+:REF_W] <= ref_ok_q[d_par] ? ref_avg : d_both;

@@ -29,6 +29,7 @@ module pk_dft_ctl_prop (
     input logic        upd_trk_hold,
     input logic        upd_swap_evt,
     input logic        upd_retrain_go,
+    input logic        retune,
     input logic        tx_changed,
     input logic        rolled_back,
     input logic        dft_cmd_ready
@@ -81,6 +82,7 @@ module pk_dft_ctl_prop (
   logic        restore;
   logic        drop;
   logic        forget;
+  logic        revote;
   logic        add_centre;
   logic        add_loop;
   logic        add_plus;
@@ -114,6 +116,7 @@ module pk_dft_ctl_prop (
       .upd_trk_hold   (upd_trk_hold),
       .upd_swap_evt   (upd_swap_evt),
       .upd_retrain_go (upd_retrain_go),
+      .retune         (retune),
       .tx_changed     (tx_changed),
       .rolled_back    (rolled_back),
       .dft_cmd_valid  (dft_cmd_valid),
@@ -129,6 +132,7 @@ module pk_dft_ctl_prop (
       .restore        (restore),
       .drop           (drop),
       .forget         (forget),
+      .revote         (revote),
       .add_centre     (add_centre),
       .add_loop       (add_loop),
       .add_plus       (add_plus),
@@ -151,6 +155,9 @@ module pk_dft_ctl_prop (
   logic decided_2;
   logic pending;
   logic retrained;
+  logic retuned;
+  logic disabled;
+  logic unswapped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -179,6 +186,34 @@ module pk_dft_ctl_prop (
     end
   end
 
+  // From a TRACK change, and from a clock with tracking disabled, up to the
+  // next tracked gap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retuned   <= 1'b0;
+      disabled  <= 1'b0;
+      unswapped <= 1'b1;
+    end else begin
+      if (retune) begin
+        retuned <= 1'b1;
+      end else if (gap_clear) begin
+        retuned <= 1'b0;
+      end
+      if (!cfg_trk_en) begin
+        disabled <= 1'b1;
+      end else if (gap_clear) begin
+        disabled <= 1'b0;
+      end
+      // No swap made with tracking enabled since the last disable or
+      // retrain grant
+      if (!cfg_trk_en || upd_retrain_go) begin
+        unswapped <= 1'b1;
+      end else if (upd_swap_evt) begin
+        unswapped <= 1'b0;
+      end
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -197,6 +232,21 @@ module pk_dft_ctl_prop (
       a_retrain_post : assert (!((retrained || upd_retrain_go) && post));
       a_retrain_drop : assert (!(retrained && gap_clear && pending));
       a_retrain_forget : assert (!retrained || forget);
+
+      // Nothing decided under other TRACK settings is posted, the lanes
+      // count their votes afresh, and the next gap starts with nothing
+      // pending. Steps held by a gap that ended in the clock of the change
+      // are dropped in the next clock, which may be the next gap's first.
+      a_retune_post : assert (!(retuned && post));
+      a_retune_drop : assert (!(retuned && gap_clear && pending && !drop));
+      a_retune_revote : assert (!retuned || revote);
+
+      // Disabled tracking posts nothing afterwards and keeps nothing for the
+      // next tracked gap. A verify is due only for a swap made since.
+      a_disable_post : assert (!(disabled && post));
+      a_disable_verify : assert (!(unswapped && verify_go && verify_on));
+      a_disable_drop : assert (!(disabled && gap_clear && pending && !drop));
+      a_disable_forget : assert (!disabled || forget);
     end
   end
 
@@ -209,6 +259,7 @@ module pk_dft_ctl_prop (
       c_release_early : cover (own && dft_gap_done && seq_gap_left > 16'd8);
       c_burst : cover (own && dft_cmd_valid && dft_cmd_ready);
       c_probe : cover (own && (set_plus || set_minus));
+      c_retune_probe : cover (retune && own && (set_plus || set_minus));
     end
   end
 

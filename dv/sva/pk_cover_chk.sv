@@ -107,6 +107,8 @@ module pk_cover_hold_chk (
     input logic clk,
     input logic rst_n,
     input logic upd_retrain_go,
+    input logic retune,
+    input logic active,
     input logic held_q
 );
 
@@ -117,12 +119,17 @@ module pk_cover_hold_chk (
 
   c_retrain_held : cover property (upd_retrain_go && held_q);
 
+  // TRACK written with a gap in hand
+  c_track_config_change : cover property (retune && active);
+
 endmodule
 
 bind pk_dft_ctl pk_cover_hold_chk u_pk_cover_hold_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .upd_retrain_go(upd_retrain_go),
+    .retune        (retune),
+    .active        (active),
     .held_q        (held_q)
 );
 

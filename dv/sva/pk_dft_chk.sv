@@ -44,7 +44,16 @@ module pk_dft_chk (
     input logic         upd_retrain_go,
     input logic         gap_clear,
     input logic         held,
-    input logic [  4:0] q_count
+    input logic [  4:0] q_count,
+
+    input logic         cfg_trk_en,
+    input logic         retune,
+    input logic         revote,
+    input logic         forget,
+    input logic         post,
+    input logic         drop,
+    input logic         verify_go,
+    input logic         verify_on
 );
 
 `include "pk_defs.vh"
@@ -227,6 +236,54 @@ module pk_dft_chk (
 
   a_retrain_held: assert property (retrained && gap_clear |-> !held);
 
+  // --------------------------------------------------------------------------
+  // TRACK changes
+  // --------------------------------------------------------------------------
+  // From the clock after the lanes take a new HYSTERESIS, D_MARGIN, D_FLOOR
+  // or RANGE up to the next tracked gap, nothing is posted, the votes and
+  // references stay clear, and that gap starts with no step held. Steps
+  // held by a gap that ended in the clock of the change are dropped in the
+  // next clock, which may be the next gap's first.
+  logic retuned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retuned <= 1'b0;
+    end else if (retune) begin
+      retuned <= 1'b1;
+    end else if (gap_clear) begin
+      retuned <= 1'b0;
+    end
+  end
+
+  a_retune_no_post: assert property (retuned |-> !post);
+
+  a_retune_revote: assert property (retuned |-> revote);
+
+  a_retune_held: assert property (retuned && gap_clear |-> !held || drop);
+
+  // From the clock after ENABLE falls up to the next tracked gap, nothing is
+  // posted or verified, and the lanes keep nothing
+  logic disabled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled <= 1'b0;
+    end else if (!cfg_trk_en) begin
+      disabled <= 1'b1;
+    end else if (gap_clear) begin
+      disabled <= 1'b0;
+    end
+  end
+
+  a_disable_no_post: assert property (disabled |-> !post);
+
+  a_disable_no_verify: assert property (disabled |-> !(verify_go && verify_on));
+
+  a_disable_forget: assert property (disabled |-> forget);
+
+  a_disable_held: assert property (disabled && gap_clear |-> !held || drop);
+
 endmodule
 
 bind pk_dft pk_dft_chk u_pk_dft_chk (
@@ -266,7 +323,15 @@ bind pk_dft pk_dft_chk u_pk_dft_chk (
     .upd_retrain_go (upd_retrain_go),
     .gap_clear      (gap_clear),
     .held           (u_ctl.held_q),
-    .q_count        (u_ctl.q_count_q)
+    .q_count        (u_ctl.q_count_q),
+    .cfg_trk_en     (cfg_trk_en),
+    .retune         (retune_q),
+    .revote         (revote),
+    .forget         (forget),
+    .post           (post),
+    .drop           (drop),
+    .verify_go      (verify_go),
+    .verify_on      (verify_on)
 );
 
 // ============================================================================
@@ -284,6 +349,7 @@ module pk_dft_lane_chk (
     input logic        lo_on,
     input logic        gap_clear,
     input logic        forget,
+    input logic        revote,
     input logic [ 3:0] pend,
     input logic [15:0] acc,
     input logic [ 3:0] ref_ok,
@@ -312,6 +378,9 @@ module pk_dft_lane_chk (
       forget |=> (acc == 16'd0) && (ref_ok == 4'd0) && (base_rx == 8'd0) && (base_tx == 8'd0)
   );
 
+  // Votes and references gathered under other TRACK settings
+  a_revote_clear: assert property (revote |=> (acc == 16'd0) && (ref_ok == 4'd0));
+
 endmodule
 
 bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
@@ -324,6 +393,7 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .lo_on      (lo_on_q),
     .gap_clear  (gap_clear),
     .forget     (forget),
+    .revote     (revote),
     .pend       (pend_q),
     .acc        (acc_q),
     .ref_ok     (ref_ok_q),
