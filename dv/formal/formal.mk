@@ -33,7 +33,7 @@ FORMAL_FAULTS       := $(shell awk '!/^\#/ && NF { print $$1 }' $(FORMAL_FAULT_T
 FORMAL_FAULT_DIR    := $(FORMAL_BUILD)/faults
 FORMAL_FAULT_STATUS := $(addprefix $(FORMAL_FAULT_DIR)/,$(addsuffix .status,$(FORMAL_FAULTS)))
 
-.PHONY: formal formal-run formal-faults formal-faults-run FORMAL_FORCE
+.PHONY: formal formal-run formal-faults formal-faults-run rev-equiv FORMAL_FORCE
 
 # ----------------------------------------------------------------------------
 # Proofs
@@ -113,5 +113,16 @@ $(FORMAL_FAULT_DIR)/%.status: FORMAL_FORCE
 	  echo "$$status $$step $$(echo $$failed | tr ' ' ',')" > $@; \
 	  printf '%-8s %-22s %-20s step %s\n' $$status $* \
 	    "$$(echo $$failed | tr ' ' ',')" "$${step:--}"; }
+
+# ----------------------------------------------------------------------------
+# One module against an earlier revision
+# ----------------------------------------------------------------------------
+# make rev-equiv REV=revision MODULE=module proves the module of the working
+# tree equal from reset to the same module in REV, with every parameter set
+# of the full and the minimal build.
+rev-equiv:
+	@test -n "$(REV)" && test -n "$(MODULE)" || \
+	  { echo "rev-equiv needs REV and MODULE" >&2; exit 2; }
+	@bash dv/formal/rev_equiv.sh $(REV) $(MODULE) $(MIN_PARAMS)
 
 FORMAL_FORCE:

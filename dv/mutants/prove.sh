@@ -33,6 +33,8 @@ done
 # shellcheck source=dv/mutants/fault.sh
 . dv/mutants/fault.sh
 fault_row prove.sh
+# shellcheck source=dv/formal/miter.sh
+. dv/formal/miter.sh
 
 # ----------------------------------------------------------------------------
 # Original and mutated copies
@@ -58,21 +60,6 @@ fi
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
-# Both sides are elaborated from the top, so the module is proved with the
-# parameters of each of its instances and not with its defaults.
-sources=$(sed -e 's|//.*||' -e 's/^ *//' -e 's/ *$//' rtl/pk_slice.f | grep '\.v$' | tr '\n' ' ')
-elaborate() {
-  local side=$1
-  {
-    echo "read -sv -I$side/include $(printf "$side/%s " $sources)"
-    echo "hierarchy -top pk_slice"
-    echo "write_rtlil $side.il"
-    echo "tee -q -o $side.modules ls"
-  } > "$work/$side.ys"
-  (cd "$work" && yosys -q -l "$side.log" "$side.ys") > /dev/null 2>&1 ||
-    no_verdict "elaboration of the $side side failed, see $work/$side.log"
-}
-
 # The original side is the same for every row of one tree, so its
 # elaboration is kept under the hash of the sources. Proof rows run side by
 # side, so the first one elaborates it while the others wait on a lock.
@@ -82,7 +69,7 @@ mkdir -p build/mutants/elab
 exec 9> "build/mutants/elab/$key.lock"
 flock 9
 if [ ! -f "$cache/gold.modules" ]; then
-  elaborate gold
+  miter_elaborate "$work" gold gold
   mkdir -p "$cache"
   cp "$work/gold.il" "$cache/gold.il.$$"
   mv "$cache/gold.il.$$" "$cache/gold.il"
@@ -94,120 +81,19 @@ else
 fi
 flock -u 9
 exec 9>&-
-elaborate gate
-
-awk -v name="$module" '
-  { sub(/^ +/, ""); sub(/ +$/, "") }
-  $0 == name || $0 ~ ("\\\\" name "$") || index($0, "$paramod\\" name "\\") == 1
-' "$work/gold.modules" > "$work/variants"
-[ -s "$work/variants" ] || no_verdict "module $module is not instantiated under pk_slice"
+miter_elaborate "$work" gate gate
 
 # ----------------------------------------------------------------------------
-# Miter of each parameter set
+# Proof
 # ----------------------------------------------------------------------------
-# The two sides share every input. The first clock is assumed to be in reset
-# and the outputs are asserted equal on every clock after it, so a proof
-# holds for any reset length and any input sequence. Registers that neither
-# side resets start from free values, and those that only the original
-# resets are free on the mutated side. The miter is mapped to gates first,
-# so that out-of-range selects show their undefined bits, and every undefined
-# bit then becomes a free value of its own on each side, which can only make
-# a proof harder.
-proved=0
-differs=0
-undecided=0
-index=0
-while IFS= read -r variant; do
-  index=$((index + 1))
-  dir=$work/v$index
-  mkdir -p "$dir"
-  echo "$variant" > "$dir/module"
+miter_prove "$work" gold gate "$module"
 
-  {
-    for side in gold gate; do
-      echo "read_rtlil ../$side.il"
-      echo "hierarchy -top $variant"
-      echo "proc"
-      echo "flatten"
-      echo "memory_map"
-      echo "opt_clean"
-      echo "rename $variant $side"
-      echo "design -stash $side"
-    done
-    echo "design -copy-from gold -as gold gold"
-    echo "design -copy-from gate -as gate gate"
-    echo "miter -equiv -flatten gold gate miter"
-    echo "hierarchy -top miter"
-    echo "techmap"
-    echo "opt -fast"
-    echo "setundef -anyseq"
-    echo "write_rtlil miter.il"
-    echo "tee -q -o ports.v portlist -m miter"
-  } > "$dir/miter.ys"
-  if ! (cd "$dir" && yosys -q -l miter.log miter.ys) > /dev/null 2>&1; then
-    no_verdict "miter of $variant failed, see $dir/miter.log"
-  fi
-  grep -q '^input \[0:0\] in_clk,\?$' "$dir/ports.v" && grep -q '^input \[0:0\] in_rst_n,\?$' "$dir/ports.v" ||
-    no_verdict "$variant has no clk and rst_n inputs"
-
-  awk '
-    /^input / { name = $3; sub(/,$/, "", name); inputs[++n] = name; widths[n] = $2 }
-    END {
-      print "module pk_mutant_check ("
-      for (i = 1; i <= n; i++) printf "    input wire %s %s%s\n", widths[i], inputs[i], i < n ? "," : ""
-      print ");"
-      print "  wire trigger;"
-      print ""
-      print "  miter u_miter ("
-      for (i = 1; i <= n; i++) printf "      .%s(%s),\n", inputs[i], inputs[i]
-      print "      .trigger(trigger)"
-      print "  );"
-      print ""
-      print "  reg started = 1'\''b0;"
-      print "  always @(posedge in_clk) started <= 1'\''b1;"
-      print ""
-      print "  always @* begin"
-      print "    if (!started) assume (!in_rst_n);"
-      print "    if (started) assert (!trigger);"
-      print "  end"
-      print "endmodule"
-    }
-  ' "$dir/ports.v" > "$dir/check.sv"
-
-  cat > "$dir/check.sby" <<EOF
-[options]
-mode prove
-timeout $timeout_s
-
-[engines]
-abc pdr
-
-[script]
-read_rtlil miter.il
-read -formal check.sv
-prep -top pk_mutant_check
-
-[files]
-miter.il
-check.sv
-EOF
-
-  (cd "$dir" && sby -f check.sby) > "$dir/sby.log" 2>&1 || true
-  status=$(awk '{ print $1; exit }' "$dir/check/status" 2>/dev/null || echo missing)
-  echo "$status" > "$dir/result"
-  case $status in
-    PASS) proved=$((proved + 1)) ;;
-    FAIL) differs=$((differs + 1)); break ;;
-    *)    undecided=$((undecided + 1)) ;;
-  esac
-done < "$work/variants"
-
-if [ "$differs" -gt 0 ]; then
+if [ "$miter_verdict" = differs ]; then
   echo "$id differs"
   exit 1
 fi
-if [ "$undecided" -gt 0 ] || [ "$proved" -ne "$index" ]; then
-  no_verdict "$undecided of $index parameter sets of $module undecided, see $work"
+if [ "$miter_verdict" != equal ]; then
+  no_verdict "$miter_undecided of $miter_count parameter sets of $module undecided, see $work"
 fi
 echo "$id equivalent"
 exit 0
