@@ -56,6 +56,8 @@ pk_mon_win.v
 pk_dft.v
 pk_dft_edge.v
 pk_dft_ctl.v
+pk_dft_gap.v
+pk_dft_tag.v
 pk_dft_point.v
 pk_dft_lane.v
 

@@ -92,7 +92,7 @@ module pk_cover_gap_chk (
 
 endmodule
 
-bind pk_dft_ctl pk_cover_gap_chk u_pk_cover_gap_chk (
+bind pk_dft_gap pk_cover_gap_chk u_pk_cover_gap_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .start     (start),
@@ -124,7 +124,7 @@ module pk_cover_hold_chk (
 
 endmodule
 
-bind pk_dft_ctl pk_cover_hold_chk u_pk_cover_hold_chk (
+bind pk_dft_gap pk_cover_hold_chk u_pk_cover_hold_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .upd_retrain_go(upd_retrain_go),

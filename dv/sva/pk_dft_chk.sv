@@ -322,8 +322,8 @@ bind pk_dft pk_dft_chk u_pk_dft_chk (
     .dft_rollback   (dft_rollback),
     .upd_retrain_go (upd_retrain_go),
     .gap_clear      (gap_clear),
-    .held           (u_ctl.held_q),
-    .q_count        (u_ctl.q_count_q),
+    .held           (u_ctl.u_gap.held_q),
+    .q_count        (u_ctl.u_tag.q_count_q),
     .cfg_trk_en     (cfg_trk_en),
     .retune         (retune_q),
     .revote         (revote),
@@ -468,4 +468,36 @@ bind pk_dft_point pk_dft_point_chk #(
     .value_s1 (value_s1),
     .plus_s3  (plus_s3),
     .minus_s3 (minus_s3)
+);
+
+// ============================================================================
+// Queue of burst tags
+// ============================================================================
+// Every RDTR of the tracker pushes one tag and its result pops it. The
+// queue never holds more than its 16 entries.
+module pk_dft_tag_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       take_rd,
+    input logic       pat_res_valid,
+    input logic [4:0] q_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  a_tag_bound: assert property (q_count <= 5'd16);
+
+  a_tag_room: assert property (take_rd && q_count == 5'd16 |-> pat_res_valid);
+
+endmodule
+
+bind pk_dft_tag pk_dft_tag_chk u_pk_dft_tag_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .take_rd      (take_rd),
+    .pat_res_valid(pat_res_valid),
+    .q_count      (q_count_q)
 );
