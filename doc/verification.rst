@@ -632,7 +632,8 @@ keep the induction at depth 1.
 4.2.7 Tracker gap release
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tracker's gap inputs (``own``, ``seq_gap_start``, ``seq_gap_active``,
+The proof takes the tracker's gap control with its gap sequencer and tag
+queue. The tracker's gap inputs (``own``, ``seq_gap_start``, ``seq_gap_active``,
 ``seq_gap_left`` and ``seq_abort``) are free, and the wrapper assumes only
 the refresh gap rules of section 4.2.8, which the sequencer's proof asserts.
 Every other input of the gap sequencer is free, so bursts may never be
@@ -830,6 +831,20 @@ win_bucket_wraps     Bucket in progress wraps instead of           4      a_buck
                      saturating
 dft_late_release     Gap end seen at 1 clock left instead of 5     12     a_release
 dft_cmd_unowned      Command offered without ownership             7      a_cmd_owned
+dft_retrain_held     Retrain grant keeps held steps                65     a_retrain_drop
+dft_retrain_post     Gap ending in the grant clock posts           12     a_retrain_post
+dft_retrain_forget   Lanes never told to forget                    2      a_disable_forget
+dft_retune_post      TRACK change leaves the gap in hand posting   13     a_retune_post
+dft_retune_held      Steps held in the clock of a change kept      48     a_retune_drop
+dft_retune_votes     Votes kept over a TRACK change                2      a_retune_revote
+dft_disable_verify   Verify due kept over a clear TRACK.ENABLE     15     a_disable_verify
+dft_disable_post     Clear TRACK.ENABLE leaves the gap in hand     8      a_disable_post
+                     posting
+dft_disable_held     Steps held in the clock of a clear            52     a_disable_drop
+                     TRACK.ENABLE kept
+dft_disable_forget   Lanes keep their votes over a clear           2      a_disable_forget
+                     TRACK.ENABLE
+dft_retrain_keep     Lanes keep their votes over a retrain grant   2      a_retrain_forget
 seq_gap_skip         Gap count falls by two a clock                6      a_flag
 seq_gap_kept         Ownership kept after the hand-back            7      a_done
 seq_gap_empty        Gap granted at any tRFC                       6      a_own_gap, a_start_room
