@@ -305,9 +305,9 @@ void sample(Bench& b, Figures& f, const char* test) {
 // every lane and no tracking request may rise: any step posted there was
 // measured before the retrain. The tracker is then set back to its reset
 // value and must follow drift in the other direction at the requirement's
-// rates for kTrackClocks, within 3 steps or codes of the centre. The window
-// is kept short because the votes it gathers at HYSTERESIS 7 all count once
-// the reset value is back.
+// rates for kTrackClocks, within 3 steps or codes of the centre. The votes
+// gathered at HYSTERESIS 7 are cleared when the reset value is written back
+// (Pathankot-PHY Slice Interface Specification, section 5.8).
 int test_track_retrain_hold(const TestArgs& args) {
   const char* test = "track_retrain_hold";
   Bench       b(args);
