@@ -389,12 +389,12 @@ twice on entry and compares the two copies, so the change strobe
 (``retune``) is a flop and rises in the clock in which the lanes take the
 new values. Before that clock every vote and probe of a lane was formed
 from the old values, and a gap that ends then posts its steps. From the
-clock after it the gap in hand is abandoned, so it still verifies a
-pending swap but probes no further pair and posts nothing, and every lane
-holds its accumulators and references clear until the next tracked gap
-starts (``revote``). Without the clear, votes gathered at HYSTERESIS 7 kept
-an accumulator at up to six, and a lane stepped on the next decision after
-the level was lowered to 2, even against its vote. Held steps are dropped
+clock after it the gap in hand posts nothing. It otherwise runs to its end
+as usual, so it verifies a pending swap and the gap kinds keep their order.
+Every lane holds its accumulators and references clear until the next
+tracked gap starts (``revote``). Without the clear, votes gathered at
+HYSTERESIS 7 kept an accumulator at up to six, and a lane stepped on the
+next decision after the level was lowered to 2, even against its vote. Held steps are dropped
 at the change, and steps that a gap ending in the clock of the change keeps
 for later are dropped in the clock after it. A clear TRACK.ENABLE acts as a
 retrain grant: the gap in hand ends as after a swap, a pending verify is

@@ -533,8 +533,8 @@ under the old values counts under the new ones:
 - A refresh gap handed back in clock *a* + 4 or earlier writes its steps into
   shadow as usual.
 - A gap that the tracker started in clock *a* + 3 or earlier and hands back
-  after clock *a* + 4 writes no step into shadow. It still verifies a pending
-  swap.
+  after clock *a* + 4 writes no step into shadow. It otherwise runs as usual
+  and verifies a pending swap.
 - Every step decided in an earlier gap and not yet written is dropped.
 - The first gap started in clock *a* + 4 or later begins with no vote and
   no reference, and the gaps after it gather votes from there as usual.

@@ -344,10 +344,11 @@ module pk_dft_gap (
         revote_q <= 1'b0;
       end
 
-      // A TRACK change leaves the gap in hand to finish its verify and
-      // post nothing, because its lanes decide from both settings
+      // A TRACK change lets the gap in hand run on, so the gap kinds keep
+      // their order, but it posts nothing, because its lanes decide from
+      // both settings
       if (active) begin
-        hold_q      <= hold_q || upd_trk_hold || retune;
+        hold_q      <= hold_q || upd_trk_hold;
         swap_seen_q <= swap_seen_q || upd_swap_evt || upd_retrain_go || !cfg_trk_en;
         abandon_q   <= abandon_q || retune;
       end
@@ -408,7 +409,7 @@ module pk_dft_gap (
               do_centre_q <= swap_pend_q && !kind_write && !tx_changed;
               do_loop_q   <= swap_pend_q && (kind_write || tx_changed);
               verify_q    <= swap_pend_q;
-              hold_q      <= upd_trk_hold || retune;
+              hold_q      <= upd_trk_hold;
               swap_seen_q <= upd_retrain_go;
               abandon_q   <= retune;
               checked_q   <= 1'b0;
