@@ -834,8 +834,8 @@ dft_cmd_unowned      Command offered without ownership             7      a_cmd_
 dft_retrain_held     Retrain grant keeps held steps                65     a_retrain_drop
 dft_retrain_post     Gap ending in the grant clock posts           12     a_retrain_post
 dft_retrain_forget   Lanes never told to forget                    2      a_disable_forget
-dft_retune_post      TRACK change leaves the gap in hand posting   13     a_retune_post
-dft_retune_held      Steps held in the clock of a change kept      48     a_retune_drop
+dft_retune_post      TRACK change leaves the gap in hand posting   8      a_retune_post
+dft_retune_held      Steps held in the clock of a change kept      49     a_retune_drop
 dft_retune_votes     Votes kept over a TRACK change                2      a_retune_revote
 dft_disable_verify   Verify due kept over a clear TRACK.ENABLE     15     a_disable_verify
 dft_disable_post     Clear TRACK.ENABLE leaves the gap in hand     8      a_disable_post
