@@ -14,118 +14,17 @@
 #include "harness.h"
 #include "pk_regs.h"
 #include "tests.h"
+#include "track.h"
 
 namespace pk {
 
 const std::vector<TestInfo>& trk_tests();
 
-namespace {
-
-constexpr uint32_t kAllRx       = (1u << kRxLanes) - 1;
-constexpr uint32_t kAllTx       = (1u << kTxLanes) - 1;
-constexpr uint32_t kIrqAll      = 0x7FFu;
-constexpr double   kTrackLimit  = 3.0;  // steps and codes from the centre
-constexpr uint64_t kTrainLimit  = 400000;
-constexpr int64_t  kSampleEvery = 1000;
-constexpr int      kReportLimit = 8;  // violations printed one by one
-
-enum Kind { kRead = kReadPhase, kWrite = kWritePhase, kUpper = kUpperCode, kLower = kLowerCode,
-            kKinds = kSettingKinds };
-const char* const kKindName[kKinds] = {"read phase", "write phase", "upper threshold",
-                                       "lower threshold"};
-
-// ============================================================================
-// Bench
-// ============================================================================
-// Largest distance of a live setting from the analytic centre, per kind
-struct Figures {
-  double   worst[kKinds]       = {};
-  int      worst_lane[kKinds]  = {};
-  int64_t  worst_clock[kKinds] = {};
-  uint64_t over[kKinds]        = {};
-  uint64_t samples             = 0;
-  int      reported            = 0;
-
-  uint64_t over_total() const { return over[0] + over[1] + over[2] + over[3]; }
-};
-
-// Counts at the start of a tracking run, for the run's own figures
-struct Counts {
-  uint64_t reads = 0, writes = 0, checked = 0, unchecked = 0, dram_writes = 0;
-  uint64_t requests = 0, swaps = 0, withdrawn = 0, owned = 0, busy = 0;
-};
-
-struct Bench {
-  explicit Bench(const TestArgs& args) : h(config(args)), rng(args.seed * 6151 + 29) {
-    h.add_monitor([this] { step(); });
-    auto forward       = h.dram().on_write;
-    h.dram().on_write  = [this, forward](const DramWriteRecord& record) {
-      if (record.op == kOpWr) ++dram_writes;
-      if (forward) forward(record);
-    };
-  }
-
-  static HarnessConfig config(const TestArgs& args) {
-    HarnessConfig config = HarnessConfig::seeded(args.seed);
-    config.watchdog      = 1000000;
-    return config;
-  }
-
-  // Controller REF and first commands after it, taken from the DFI inputs
-  void step() {
-    Vpk_slice& top = h.dut();
-    if (h.in_reset() || !top.dfi_cmd_valid) return;
-    int64_t clock = static_cast<int64_t>(h.now());
-    if (top.dfi_cmd_op == kOpRef) {
-      refs.push_back(clock);
-      first_after_ref.push_back(-1);
-      first_op.push_back(0);
-    } else if ((top.dfi_cmd_op == kOpRd || top.dfi_cmd_op == kOpWr) && !refs.empty() &&
-               first_after_ref.back() < 0) {
-      first_after_ref.back() = clock;
-      first_op.back()        = top.dfi_cmd_op;
-    }
-  }
-
-  Counts counts() {
-    Counts c;
-    Controller& ctrl = h.ctrl();
-    c.reads          = ctrl.reads();
-    c.writes         = ctrl.writes();
-    c.checked        = ctrl.reads_checked();
-    c.unchecked      = ctrl.reads_unchecked();
-    c.dram_writes    = dram_writes;
-    c.requests       = h.update_requests();
-    c.swaps          = h.update_swaps();
-    c.withdrawn      = h.update_timeouts();
-    c.owned          = ctrl.owned_clocks();
-    c.busy           = ctrl.busy_clocks();
-    return c;
-  }
-
-  int64_t now() const { return static_cast<int64_t>(h.now()); }
-
-  Harness              h;
-  std::mt19937_64      rng;
-  uint64_t             dram_writes = 0;
-  std::vector<int64_t> refs;             // DFI clocks of controller REF
-  std::vector<int64_t> first_after_ref;  // first RD or WR after each
-  std::vector<int>     first_op;
-};
-
-Channel& channel(Bench& b) { return b.h.channel(); }
-Apb&     apb(Bench& b) { return b.h.apb(); }
+namespace trk {
 
 // ============================================================================
 // Training and latencies
 // ============================================================================
-struct LatencySet {
-  int cmd_delay;
-  int rl;
-  int wl;
-  int wcrcl;
-};
-
 void set_latencies(Bench& b, const LatencySet& set) {
   SliceTiming& t = b.h.timing();
   t.cmd_delay    = set.cmd_delay;
@@ -134,7 +33,7 @@ void set_latencies(Bench& b, const LatencySet& set) {
   t.wcrcl        = set.wcrcl;
 }
 
-bool train(Bench& b, const char* test, uint64_t* clocks = nullptr) {
+bool train(Bench& b, const char* test, uint64_t* clocks) {
   uint64_t start = b.h.now();
   if (!b.h.train(test, kTrainLimit + 100000, kTrainLimit + 20000, clocks)) return false;
   b.h.note("%s: training took %llu clocks, gate %d", test,
@@ -143,7 +42,7 @@ bool train(Bench& b, const char* test, uint64_t* clocks = nullptr) {
 }
 
 // Reset, latencies, training with every interrupt enabled
-bool bring_up(Bench& b, const LatencySet& set, const char* test, uint64_t* clocks = nullptr) {
+bool bring_up(Bench& b, const LatencySet& set, const char* test, uint64_t* clocks) {
   set_latencies(b, set);
   b.h.reset();
   b.h.program_timing();
@@ -168,7 +67,7 @@ void check_trained(Bench& b, const char* test) {
 // Random directions for a run of `clocks`. A threshold whose centre would
 // leave codes 12 to 115 drifts the other way, and about a third of all lane
 // parameters reverse somewhere in the middle half of the run.
-void plan_drift(Bench& b, int64_t clocks, uint32_t keep_rx = 0, uint32_t keep_tx = 0) {
+void plan_drift(Bench& b, int64_t clocks, uint32_t keep_rx, uint32_t keep_tx) {
   Channel&      ch    = channel(b);
   const int64_t start = b.now();
   const double  codes = double(clocks) / double(ch.config().threshold_drift_clocks);
@@ -212,13 +111,6 @@ void plan_drift(Bench& b, int64_t clocks, uint32_t keep_rx = 0, uint32_t keep_tx
 // ============================================================================
 // Tracking error
 // ============================================================================
-struct Judge {
-  uint32_t rx_lanes = kAllRx;  // lanes held to the limit
-  uint32_t tx_lanes = kAllTx;
-  // Threshold lanes checked only while their centre lies within the DAC range
-  uint32_t in_range_upper = 0;
-  uint32_t in_range_lower = 0;
-};
 
 void record(Bench& b, Figures& f, int kind, int lane, int value, double centre, bool judged,
             const char* test) {
@@ -267,7 +159,7 @@ void sample(Bench& b, Figures& f, const Judge& judge, const char* test) {
 // Random traffic at 70% for `clocks`, a sample every 1,000 clocks, and an
 // optional hook after each sample
 void track(Bench& b, int64_t clocks, const Judge& judge, Figures& f, const char* test,
-           const std::function<void()>& after_sample = nullptr) {
+           const std::function<void()>& after_sample) {
   Controller& ctrl = b.h.ctrl();
   ctrl.config().traffic = true;
   b.h.set_watchdog(static_cast<uint64_t>(clocks) + 200000);
@@ -279,6 +171,11 @@ void track(Bench& b, int64_t clocks, const Judge& judge, Figures& f, const char*
     if (after_sample) after_sample();
   }
   if (b.now() < end) b.h.run(static_cast<uint64_t>(end - b.now()));
+  end_traffic(b);
+}
+
+void end_traffic(Bench& b) {
+  Controller& ctrl      = b.h.ctrl();
   ctrl.config().traffic = false;
   ctrl.drain();
 
@@ -362,6 +259,11 @@ void drift_and_judge(Bench& b, int64_t clocks, const char* test) {
   report(b, f, before, test);
   check_quiet_irq(b, test);
 }
+}  // namespace trk
+
+namespace {
+
+using namespace trk;
 
 int run_track_drift(const TestArgs& args, const LatencySet& set, int64_t clocks,
                     const char* test) {
@@ -374,7 +276,6 @@ int run_track_drift(const TestArgs& args, const LatencySet& set, int64_t clocks,
   return b.h.errors();
 }
 
-const LatencySet kDefault  = {4, 8, 2, 4};
 const LatencySet kLargest  = {8, 16, 8, 8};
 const LatencySet kSmallest = {1, 4, 4, 1};  // WL 4 is the least for tWRLAT 0 at CMD_DELAY 1
 const LatencySet kLeastWl  = {4, 4, 1, 1};
