@@ -560,6 +560,18 @@ track_retrain_hold   1, 2    CMD_DELAY 8, RL 16, WL 8, WCRCL 8. Every channel  S
                              and shadow equal to live for four gaps after
                              the hand-back, then 60,000 clocks of reversed
                              drift with the checks of track_drift.
+track_config_change  1, 2,   300,000 clocks of drift and traffic as in         Target 2,
+                     3       track_drift while TRACK is rewritten before,      section 9.2
+                             inside, just after and between refresh gaps in
+                             turn. HYSTERESIS is held at 7 for 12 gaps and
+                             set back to 2, then raised and lowered between
+                             0 and 7, D_MARGIN moved between 3 and 5,
+                             D_FLOOR between 0 and 8 and RANGE between 36 and
+                             255, and ENABLE cleared for at most 2,048
+                             clocks. The AFE codes within 3 of the centre in
+                             every clock outside the gaps, the live settings
+                             at every sample and after every swap, then the
+                             checks of track_drift.
 ===================  ======  ================================================  =============
 
 The port checker adds one assertion for these tests. In a refresh gap while

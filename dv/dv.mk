@@ -31,7 +31,7 @@ DV_SRCS    := $(DV_MODELS) \
               $(DV_TB)/tests_trk.cpp $(DV_TB)/tests_eye.cpp \
               $(DV_TB)/tests_reg.cpp $(DV_TB)/tests_cov.cpp \
               $(DV_TB)/tests_mut.cpp $(DV_TB)/tests_ref.cpp \
-              $(DV_TB)/tests_hold.cpp \
+              $(DV_TB)/tests_hold.cpp $(DV_TB)/tests_cfg.cpp \
               $(DV_TB)/main.cpp
 DV_HDRS    := $(wildcard $(DV_TB)/*.h) sw/pk_regs.h
 # The port checker, the tracker's checker, the simulation copies of the
@@ -55,6 +55,7 @@ include dv/tb/tests_cov.mk
 include dv/tb/tests_mut.mk
 include dv/tb/tests_ref.mk
 include dv/tb/tests_hold.mk
+include dv/tb/tests_cfg.mk
 
 DV_TESTS ?= \
   models.1 \
@@ -83,7 +84,8 @@ DV_TESTS ?= \
   $(DV_TESTS_COV) \
   $(DV_TESTS_MUT) \
   $(DV_TESTS_REF) \
-  $(DV_TESTS_HOLD)
+  $(DV_TESTS_HOLD) \
+  $(DV_TESTS_CFG)
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -172,7 +174,8 @@ DV_LONG    ?= eye_scan.1 eye_scan.2 eye_scan_abort.1 track_drift.1 both_eyes_clo
               update_cost_rl16.1 eye_scan_command.1 update_cost.1 track_drift_max.1 \
               eye_scan_low_phase.1 eye_scan_in_gap.1 dead_lane_alarm.1 train_restart.1 \
               track_restore.1 escalation.1 probe_in_delay.1 track_wrap.1 \
-              probe_then_rdtr.1 gap_last_restore.1
+              probe_then_rdtr.1 gap_last_restore.1 track_config_change.1 \
+              track_config_change.2 track_config_change.3
 DV_ORDER   := $(addprefix $(DV_RESULTS)/,$(addsuffix .status, \
                 $(foreach run,$(DV_LONG),$(filter $(run),$(DV_TESTS))) \
                 $(filter-out $(DV_LONG),$(DV_TESTS))))
