@@ -571,7 +571,10 @@ track_config_change  1, 2,   300,000 clocks of drift and traffic as in         T
                              clocks. The AFE codes within 3 of the centre in
                              every clock outside the gaps, the live settings
                              at every sample and after every swap, then the
-                             checks of track_drift.
+                             checks of track_drift. From the raise to 7
+                             until 16 gaps after the return to 2 the lag is
+                             not judged, and no step may leave a setting over
+                             3 from its centre and further from it.
 ===================  ======  ================================================  =============
 
 The port checker adds one assertion for these tests. In a refresh gap while

@@ -29,7 +29,13 @@ constexpr int64_t  kSampleQuiet    = 200;  // clocks kept free of APB reads befo
 constexpr int      kPlaceSpan      = 64;   // clocks before and after a gap that count as near it
 constexpr int      kExcursionLimit = 4;    // excursions on the AFE codes printed one by one
 
-// Directed case: HYSTERESIS held at 7 for 12 gaps, then 2
+// Directed case: HYSTERESIS held at 7 for 12 gaps, then 2. A setting is
+// probed in every other gap, so 12 gaps give it six votes, one short of a
+// step, and it lags by the drift of that time (1.2 steps) plus the 2 votes
+// it needs at the new level. From the raise until kDirectedWait gaps after
+// the lowering the lag is not judged. Every step posted in that time is,
+// and one that leaves its setting more than 3 from the centre and further
+// from it than before fails.
 constexpr int kLeadGaps     = 16;
 constexpr int kDirectedHold = 12;
 constexpr int kDirectedWait = 16;
@@ -202,6 +208,7 @@ struct ConfigRun {
       stretch.lane[kind]  = lane;
       stretch.clock[kind] = b.now();
     }
+    if (lag_excused()) return;
     if (error > per_clock.worst[kind]) {
       per_clock.worst[kind]       = error;
       per_clock.worst_lane[kind]  = lane;
@@ -219,6 +226,10 @@ struct ConfigRun {
       }
     }
     over_now[lane][kind] = over;
+  }
+
+  bool lag_excused() const {
+    return excused_from >= 0 && b.now() >= excused_from && b.now() <= excused_to;
   }
 
   void note_last_change() {
@@ -255,16 +266,18 @@ struct ConfigRun {
 
   void take_sample(bool swapped) {
     swaps_seen = b.h.update_swaps();
-    sample(b, sampled, Judge(), "track_config_change");
+    if (!lag_excused()) sample(b, sampled, Judge(), "track_config_change");
     last_sample = b.now();
-    if (swapped && !changes.empty() && !first_swap_seen) {
+    bool first = !changes.empty() && !first_swap_seen;
+    if (swapped && (first || lag_excused())) {
       first_swap_seen = true;
-      first_step();
+      steps(first);
     }
   }
 
-  // Steps of the first swap after a change, toward or away from the centre
-  void first_step() {
+  // Steps of a swap, toward or away from the centre. A step that leaves its
+  // setting over the limit and further from the centre fails.
+  void steps(bool first) {
     Channel& ch   = b.h.channel();
     int      rl   = b.h.timing().rl;
     int      gate = b.h.restored_gate();
@@ -282,26 +295,35 @@ struct ConfigRun {
       double centre[kKinds] = {ch.read_phase_centre(lane, rl, gate), 0.0, ch.upper_centre(lane),
                                ch.lower_centre(lane)};
       if (lane < kTxLanes) {
-        now[kWrite]    = static_cast<int>(PK_LN_TX_PHASE(b.h.apb().lane_rd(lane, PK_LN_LIVE_TX)));
-        old[kWrite]    = static_cast<int>(PK_LN_TX_PHASE(b.h.apb().lane_rd(lane, PK_LN_PREV_TX)));
-        centre[kWrite] = ch.write_phase_centre(lane);
+        uint32_t live_tx = b.h.apb().lane_rd(lane, PK_LN_LIVE_TX);
+        uint32_t prev_tx = b.h.apb().lane_rd(lane, PK_LN_PREV_TX);
+        now[kWrite]      = static_cast<int>(PK_LN_TX_PHASE(live_tx));
+        old[kWrite]      = static_cast<int>(PK_LN_TX_PHASE(prev_tx));
+        centre[kWrite]   = ch.write_phase_centre(lane);
       }
       for (int kind = 0; kind < kKinds; ++kind) {
         if (kind == kWrite && lane >= kTxLanes) continue;
         if (now[kind] == old[kind]) continue;
-        double after = std::fabs(now[kind] - centre[kind]);
-        worst        = std::max(worst, after);
-        if (after < std::fabs(old[kind] - centre[kind])) ++toward;
+        double after  = std::fabs(now[kind] - centre[kind]);
+        double before = std::fabs(old[kind] - centre[kind]);
+        worst         = std::max(worst, after);
+        if (after < before) ++toward;
         else ++away;
+        if (after > kTrackLimit + 1e-9 && after > before && ++bad_steps <= kReportLimit) {
+          b.h.fail("track_config_change: lane %d %s stepped from %d to %d, %.2f from its centre "
+                   "%.2f, limit %.0f",
+                   lane, kKindName[kind], old[kind], now[kind], after, centre[kind], kTrackLimit);
+          note_last_change();
+        }
       }
     }
     const Change& last = changes.back();
     steps_toward += toward;
     steps_away += away;
-    b.h.note("track_config_change: first swap after %s%s %d to %d (clock %lld) ends at %lld, %d "
+    b.h.note("track_config_change: %s swap after %s%s %d to %d (clock %lld) ends at %lld, %d "
              "steps toward the centre, %d away, largest error of a stepped setting %.2f",
-             last.directed ? "the reported case, " : "", kFieldName[last.field],
-             last.from.value(last.field), last.to.value(last.field),
+             first ? "first" : "a", last.directed ? "the reported case, " : "",
+             kFieldName[last.field], last.from.value(last.field), last.to.value(last.field),
              static_cast<long long>(last.clock), static_cast<long long>(b.now()), toward, away,
              worst);
   }
@@ -347,7 +369,9 @@ struct ConfigRun {
     first_swap_seen = false;
   }
 
-  void hold(int gaps) { advance_to(b.refs.back() + static_cast<int64_t>(gaps) * b.h.timing().trefi); }
+  void hold(int gaps) {
+    advance_to(b.refs.back() + static_cast<int64_t>(gaps) * b.h.timing().trefi);
+  }
 
   int random(int low, int high) {
     return low + static_cast<int>(b.rng() % static_cast<uint64_t>(high - low + 1));
@@ -472,6 +496,9 @@ struct ConfigRun {
   int64_t  longest_off     = 0;
   int      next_place      = 0;
   int      excursions      = 0;
+  int      bad_steps       = 0;
+  int64_t  excused_from    = -1;
+  int64_t  excused_to      = -1;
   int      steps_toward    = 0;
   int      steps_away      = 0;
 };
@@ -520,16 +547,19 @@ int test_track_config_change(const TestArgs& args) {
   Track high      = run.track;
   high.hysteresis = 7;
   run.write(high, kHysteresis, kLeadGaps, true);
-  Track back      = high;
-  back.hysteresis = 2;
+  run.excused_from = b.now();
+  run.excused_to   = INT64_MAX;
+  run.stretch      = Stretch();
+  Track back       = high;
+  back.hysteresis  = 2;
   run.write(back, kHysteresis, kDirectedHold, true);
   const int64_t lowered = b.now();
-  run.stretch           = Stretch();
+  run.excused_to        = b.refs.back() + int64_t(kDirectedWait) * b.h.timing().trefi;
   run.hold(kDirectedWait);
   const Stretch directed = run.stretch;
   for (int kind = 0; kind < kKinds; ++kind) {
     b.h.note("%s: HYSTERESIS 7 for %d gaps then 2 at clock %lld: largest %s error %.2f (lane %d, "
-             "clock %lld) in the %d gaps after",
+             "clock %lld) from the raise to %d gaps after",
              test, kDirectedHold, static_cast<long long>(lowered), kKindName[kind],
              directed.worst[kind], directed.lane[kind],
              static_cast<long long>(directed.clock[kind]), kDirectedWait);
@@ -582,7 +612,7 @@ int test_track_config_change(const TestArgs& args) {
              lowered_count[field], kUpName[field], raised_count[field]);
   }
   for (int place = 0; place < kPlaces; ++place) {
-    b.h.note("%s: changes %s a gap: %d %s, %d %s, %d %s", test, kPlaceName[place],
+    b.h.note("%s: changes %s gaps: %d %s, %d %s, %d %s", test, kPlaceName[place],
              placed[place][kReceiveGap], kGapKindName[kReceiveGap], placed[place][kWriteGap],
              kGapKindName[kWriteGap], placed[place][kIdleGap], kGapKindName[kIdleGap]);
   }
@@ -607,6 +637,8 @@ int test_track_config_change(const TestArgs& args) {
   b.h.check(run.per_clock.over_total() == 0, "%s: %d excursions, %llu lane codes in all, over "
             "%.0f from the centre on the AFE ports", test, run.excursions,
             static_cast<unsigned long long>(run.per_clock.over_total()), kTrackLimit);
+  b.h.check(run.bad_steps == 0, "%s: %d steps left a setting over %.0f from its centre and "
+            "further from it", test, run.bad_steps, kTrackLimit);
   b.h.check(run.longest_off <= kOffMost, "%s: ENABLE clear for %lld clocks, planned at most %lld",
             test, static_cast<long long>(run.longest_off), static_cast<long long>(kOffMost));
   for (int field = 0; field < kFields; ++field) {
