@@ -901,7 +901,20 @@ test that the table names for the fault. A fault is caught only when the
 run fails and its log names one of the assertions given for it. A hand-back
 window is often one clock wide, so the margin faults show only where a job
 reaches its commit step in that clock. ``ref_phase`` and ``ref_init_phase``
-move the commit step through every phase of the REFs for that reason.
+move the commit step through every phase of the REFs for that reason. Every
+fault was caught, by the runs listed in the table below.
+
+===================  ==================  ======================================
+Fault                Run                 Assertion that fired
+===================  ==================  ======================================
+ref_trfc_short       ref_short.1         a_ref_trfc
+hand_trfc_short      ref_short.1         a_init_trfc
+hand_margin_short    ref_phase.1         a_hand_margin
+init_margin_short    ref_init_phase.1    a_init_margin
+late_before_trfc     ref_short.1         a_init_trfc
+late_too_long        ref_phase.3         a_hand_late
+hand_tail_lost       ref_phase.2         a_hand_margin
+===================  ==================  ======================================
 
 The checkers of ``dv/formal`` are bound into every top-level build by the
 testbench makefile, with the port checker, the drift tracker's checker and
