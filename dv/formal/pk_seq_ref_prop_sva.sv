@@ -91,7 +91,7 @@ module pk_seq_ref_prop_sva (
   logic [15:0] trfc_q    [2];
   logic [ 3:0] ack_q     [2];
   logic [ 1:0] ctrl_q;
-  logic [ 1:0] grant_q;
+  logic        grant_q;
   logic [ 1:0] other_q;
   logic        retrain_done_q;
   logic        init_complete_q;
@@ -105,7 +105,7 @@ module pk_seq_ref_prop_sva (
     ack_q[0]        <= cfg_ack_latency;
     ack_q[1]        <= ack_q[0];
     ctrl_q          <= {ctrl_q[0], ctrl_cmd};
-    grant_q         <= {grant_q[0], grant};
+    grant_q         <= grant;
     other_q         <= {other_q[0], other_ref};
     retrain_done_q  <= seq_retrain_done;
     init_complete_q <= seq_init_complete;
@@ -121,7 +121,7 @@ module pk_seq_ref_prop_sva (
       ack_q[0] == ack_q[1];
 
   wire hand_back = run_q >= 2'd2 && retrain_done_q && same_two && ctrl_q == 2'b00 &&
-      !grant_q[0] && !grant && other_q == 2'b00;
+      !grant_q && !grant && other_q == 2'b00;
   wire init_back = run_q >= 2'd1 && seq_init_complete && !init_complete_q && same_one &&
       !ctrl_q[0] && !grant && !other_q[0];
 
