@@ -160,6 +160,7 @@ module pk_upd (
       .rst_n          (rst_n),
       .seq_owner      (seq_owner),
       .seq_lane_dead  (seq_lane_dead),
+      .aln_busy       (aln_busy),
       .restore        (restore),
       .swap           (swap),
       .reg_rs_rxph    (reg_rs_rxph),

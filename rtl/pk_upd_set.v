@@ -20,6 +20,9 @@ module pk_upd_set #(
     input wire         shadow_we,
     input wire [W-1:0] shadow_value,
 
+    // Burst of the lane in flight
+    input wire hold,
+
     // Copies and the AFE register
     output reg  [W-1:0] live,
     output reg  [W-1:0] shadow,
@@ -71,8 +74,10 @@ module pk_upd_set #(
       prev   <= swap ? prev_swapped : prev_kept;
       shadow <= shadow_next;
 
-      // Probe where enabled, live elsewhere
-      afe    <= probe_en ? probe_value : live;
+      // Probe where enabled, live elsewhere, kept while the lane is busy
+      if (!hold) begin
+        afe <= probe_en ? probe_value : live;
+      end
     end
   end
 

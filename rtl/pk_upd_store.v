@@ -9,6 +9,7 @@ module pk_upd_store (
     // Owner and writes
     input wire [ 2:0] seq_owner,
     input wire [17:0] seq_lane_dead,
+    input wire [17:0] aln_busy,
     input wire        restore,
     input wire        swap,
 
@@ -192,10 +193,27 @@ module pk_upd_store (
   // ==========================================================================
   // An override wins over a tracker step on the same lane, and a rollback
   // over a tracker step, so a rejected value is not requested again.
-  wire [    PW-1:0] ov_rxph = reg_ov_data[PW-1:0];
-  wire [    DW-1:0] ov_thu = reg_ov_data[16+DW-1:16];
-  wire [    DW-1:0] ov_thl = reg_ov_data[24+DW-1:24];
-  wire [    TW-1:0] ov_txph = reg_ov_data[TW-1:0];
+  wire [ PW-1:0] ov_rxph = reg_ov_data[PW-1:0];
+  wire [ DW-1:0] ov_thu = reg_ov_data[16+DW-1:16];
+  wire [ DW-1:0] ov_thl = reg_ov_data[24+DW-1:24];
+  wire [ TW-1:0] ov_txph = reg_ov_data[TW-1:0];
+
+  // ==========================================================================
+  // Lanes with a burst in flight
+  // ==========================================================================
+  // An AFE code is kept while its lane is busy, so a probe dropped when a
+  // controller command abandons a step waits for the controller's burst to
+  // end. The busy bit is taken one clock late, which lets a code change in
+  // clock t where the lane was idle in clock t - 2, as an engine's probe does.
+  reg  [RXL-1:0] lane_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_busy_q <= {RXL{1'b0}};
+    end else begin
+      lane_busy_q <= aln_busy;
+    end
+  end
 
   // ==========================================================================
   // Lane settings
@@ -228,6 +246,7 @@ module pk_upd_store (
           .swap         (swap),
           .shadow_we    (ov_we || (dft_sh_we_rxph[l] && !dft_rollback[l])),
           .shadow_value (ov_we ? ov_rxph : dft_sh_rxph[PW*l+:PW]),
+          .hold         (lane_busy_q[l]),
           .live         (upd_live_rxph[PW*l+:PW]),
           .shadow       (upd_shadow_rxph[PW*l+:PW]),
           .prev         (upd_prev_rxph[PW*l+:PW]),
@@ -250,6 +269,7 @@ module pk_upd_store (
           .swap         (swap),
           .shadow_we    (ov_we || (dft_sh_we_thu[l] && !dft_rollback[l])),
           .shadow_value (ov_we ? ov_thu : dft_sh_thu[DW*l+:DW]),
+          .hold         (lane_busy_q[l]),
           .live         (upd_live_thu[DW*l+:DW]),
           .shadow       (upd_shadow_thu[DW*l+:DW]),
           .prev         (upd_prev_thu[DW*l+:DW]),
@@ -272,6 +292,7 @@ module pk_upd_store (
           .swap         (swap),
           .shadow_we    (ov_we || (dft_sh_we_thl[l] && !dft_rollback[l])),
           .shadow_value (ov_we ? ov_thl : dft_sh_thl[DW*l+:DW]),
+          .hold         (lane_busy_q[l]),
           .live         (upd_live_thl[DW*l+:DW]),
           .shadow       (upd_shadow_thl[DW*l+:DW]),
           .prev         (upd_prev_thl[DW*l+:DW]),
@@ -303,6 +324,7 @@ module pk_upd_store (
           .swap         (swap),
           .shadow_we    (ov_we || (dft_sh_we_txph[l] && !dft_rollback[l])),
           .shadow_value (ov_we ? ov_txph : dft_sh_txph[TW*l+:TW]),
+          .hold         (lane_busy_q[l]),
           .live         (upd_live_txph[TW*l+:TW]),
           .shadow       (upd_shadow_txph[TW*l+:TW]),
           .prev         (upd_prev_txph[TW*l+:TW]),

@@ -8,6 +8,7 @@ module pk_upd_store_prop (
 
     input logic [ 2:0] seq_owner,
     input logic [17:0] seq_lane_dead,
+    input logic [17:0] aln_busy,
     input logic        restore,
     input logic        swap,
 
@@ -108,6 +109,7 @@ module pk_upd_store_prop (
       .rst_n           (rst_n),
       .seq_owner       (seq_owner),
       .seq_lane_dead   (seq_lane_dead),
+      .aln_busy        (aln_busy),
       .restore         (restore),
       .swap            (swap),
       .reg_rs_rxph     (reg_rs_rxph),
@@ -249,6 +251,16 @@ module pk_upd_store_prop (
   wire [TW-1:0] ov_txph = reg_ov_data[TW-1:0];
 
   // ==========================================================================
+  // Lanes with a burst in flight, one clock late
+  // ==========================================================================
+  logic [RXL-1:0] busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy_q <= '0;
+    else busy_q <= aln_busy;
+  end
+
+  // ==========================================================================
   // Every lane setting
   // ==========================================================================
   genvar l;
@@ -273,6 +285,7 @@ module pk_upd_store_prop (
           .ov_value      (ov_rxph),
           .step          (dft_sh_we_rxph[l]),
           .step_value    (dft_sh_rxph[PW*l+:PW]),
+          .hold          (busy_q[l]),
           .live          (upd_live_rxph[PW*l+:PW]),
           .shadow        (upd_shadow_rxph[PW*l+:PW]),
           .prev          (upd_prev_rxph[PW*l+:PW]),
@@ -295,6 +308,7 @@ module pk_upd_store_prop (
           .ov_value      (ov_thu),
           .step          (dft_sh_we_thu[l]),
           .step_value    (dft_sh_thu[DW*l+:DW]),
+          .hold          (busy_q[l]),
           .live          (upd_live_thu[DW*l+:DW]),
           .shadow        (upd_shadow_thu[DW*l+:DW]),
           .prev          (upd_prev_thu[DW*l+:DW]),
@@ -317,6 +331,7 @@ module pk_upd_store_prop (
           .ov_value      (ov_thl),
           .step          (dft_sh_we_thl[l]),
           .step_value    (dft_sh_thl[DW*l+:DW]),
+          .hold          (busy_q[l]),
           .live          (upd_live_thl[DW*l+:DW]),
           .shadow        (upd_shadow_thl[DW*l+:DW]),
           .prev          (upd_prev_thl[DW*l+:DW]),
@@ -343,6 +358,7 @@ module pk_upd_store_prop (
           .ov_value      (ov_txph),
           .step          (dft_sh_we_txph[l]),
           .step_value    (dft_sh_txph[TW*l+:TW]),
+          .hold          (busy_q[l]),
           .live          (upd_live_txph[TW*l+:TW]),
           .shadow        (upd_shadow_txph[TW*l+:TW]),
           .prev          (upd_prev_txph[TW*l+:TW]),
@@ -407,6 +423,9 @@ module pk_upd_store_prop (
       // The gate register is internal, so its reference is tied to it here
       // to keep the induction short.
       a_gate_register : assert (u_dut.gate_live == gate_ref_q);
+
+      // So is the registered busy bit that holds the AFE codes
+      a_busy_register : assert (u_dut.lane_busy_q == busy_q);
     end
   end
 
@@ -434,6 +453,7 @@ module pk_upd_store_prop_set #(
     input logic [W-1:0] ov_value,
     input logic         step,
     input logic [W-1:0] step_value,
+    input logic         hold,
 
     // Copies and AFE register of the unit
     input logic [W-1:0] live,
@@ -516,7 +536,7 @@ module pk_upd_store_prop_set #(
     live_expect_q   <= next_live;
     shadow_expect_q <= next_shadow;
     prev_expect_q   <= next_prev;
-    afe_expect_q    <= probe_en ? probe_value : live;
+    afe_expect_q    <= hold ? afe : probe_en ? probe_value : live;
   end
 
   wire copies_ok = live == live_expect_q && shadow == shadow_expect_q && prev == prev_expect_q;
@@ -581,7 +601,8 @@ module pk_upd_store_prop_set #(
       // Live moves only in a swap, a rollback, a training load or a restore
       a_live_cause : assert (live == live_before_q || live_write_q);
 
-      // AFE register from the owner's probe where enabled, live elsewhere
+      // AFE register from the owner's probe where enabled, live elsewhere,
+      // kept while the lane was busy a clock before
       a_afe : assert (afe == afe_expect_q);
     end
 

@@ -8,6 +8,7 @@ module pk_upd_store_prop_sva (
 
     input logic [ 2:0] seq_owner,
     input logic [17:0] seq_lane_dead,
+    input logic [17:0] aln_busy,
     input logic        restore,
     input logic        swap,
 
@@ -154,6 +155,16 @@ module pk_upd_store_prop_sva (
   wire [TW-1:0] ov_txph = reg_ov_data[TW-1:0];
 
   // ==========================================================================
+  // Lanes with a burst in flight, one clock late
+  // ==========================================================================
+  logic [RXL-1:0] busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy_q <= '0;
+    else busy_q <= aln_busy;
+  end
+
+  // ==========================================================================
   // Every lane setting
   // ==========================================================================
   for (genvar l = 0; l < RXL; l++) begin : g_rx
@@ -175,6 +186,7 @@ module pk_upd_store_prop_sva (
         .ov_value      (ov_rxph),
         .step          (dft_sh_we_rxph[l]),
         .step_value    (dft_sh_rxph[PW*l+:PW]),
+        .hold          (busy_q[l]),
         .live          (upd_live_rxph[PW*l+:PW]),
         .shadow        (upd_shadow_rxph[PW*l+:PW]),
         .prev          (upd_prev_rxph[PW*l+:PW]),
@@ -197,6 +209,7 @@ module pk_upd_store_prop_sva (
         .ov_value      (ov_thu),
         .step          (dft_sh_we_thu[l]),
         .step_value    (dft_sh_thu[DW*l+:DW]),
+        .hold          (busy_q[l]),
         .live          (upd_live_thu[DW*l+:DW]),
         .shadow        (upd_shadow_thu[DW*l+:DW]),
         .prev          (upd_prev_thu[DW*l+:DW]),
@@ -219,6 +232,7 @@ module pk_upd_store_prop_sva (
         .ov_value      (ov_thl),
         .step          (dft_sh_we_thl[l]),
         .step_value    (dft_sh_thl[DW*l+:DW]),
+        .hold          (busy_q[l]),
         .live          (upd_live_thl[DW*l+:DW]),
         .shadow        (upd_shadow_thl[DW*l+:DW]),
         .prev          (upd_prev_thl[DW*l+:DW]),
@@ -245,6 +259,7 @@ module pk_upd_store_prop_sva (
         .ov_value      (ov_txph),
         .step          (dft_sh_we_txph[l]),
         .step_value    (dft_sh_txph[TW*l+:TW]),
+        .hold          (busy_q[l]),
         .live          (upd_live_txph[TW*l+:TW]),
         .shadow        (upd_shadow_txph[TW*l+:TW]),
         .prev          (upd_prev_txph[TW*l+:TW]),
@@ -317,6 +332,7 @@ module pk_upd_store_prop_set_sva #(
     input logic [W-1:0] ov_value,
     input logic         step,
     input logic [W-1:0] step_value,
+    input logic         hold,
     input logic [W-1:0] live,
     input logic [W-1:0] shadow,
     input logic [W-1:0] prev,
@@ -404,10 +420,11 @@ module pk_upd_store_prop_set_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(swap || rollback || (load && probe_en) || restore) |=> $stable(live));
 
-  // AFE register from the owner's probe where enabled, live elsewhere
+  // AFE register from the owner's probe where enabled, live elsewhere,
+  // kept while the lane was busy a clock before
   a_afe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> afe == $past(probe_en ? probe_value : live));
+      1'b1 |=> afe == $past(hold ? afe : probe_en ? probe_value : live));
 
   // A rollback restores exactly the code that the last swap replaced
   a_prev_kept :
