@@ -128,6 +128,15 @@ low. ``X_ld`` loads, for every lane whose probe enable is high, the probe value
 into live, shadow and previous in one clock. Timing training also loads the
 gate delay with ``tim_prb_gate_en``.
 
+The store registers ``aln_busy`` once, and each lane's AFE registers keep
+their value while that copy is high. A probe written on an idle lane reaches
+the AFE two clocks after its write. A probe dropped by an abandoned step, or
+by a change of owner, while a controller burst keeps the lane busy reaches
+the AFE only once that burst has ended (interface specification, section 8),
+so the engines need not follow the controller's bursts. The sequencer
+restarts the step only after 32 idle clocks, by which time every held code
+has been released.
+
 2.6 Refresh gaps and tracking
 -----------------------------
 

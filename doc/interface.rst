@@ -715,6 +715,30 @@ AFE and the alignment. Shadow holds the next value, written by the drift
 tracker and by register overrides. Previous holds the value before the last
 swap. A PI code and its position always change in the same clock.
 
+No AFE code of a lane changes while a burst of that lane is in flight. The
+codes concerned are the RX PI code, the position and both thresholds of every
+RX lane and the TX PI code and symbol delay of every DQ lane. For this rule a
+lane is busy from the clock after the issue clock *i* (section 5.3) of a burst
+command on it up to the last busy clock given in the table below, where
+*c* = *i* + CMD_DELAY is the clock of the command on the DRAM port.
+
+=============  ==========  ===================================================
+Command        Lanes       Last busy clock
+=============  ==========  ===================================================
+RD, RDTR       0 to 17     Frame clock of the burst, *c* + GATE
+WR, WRTR       0 to 15     *c* + WL, or *c* + WL + 1 when any lane has a
+                           symbol delay
+WR             16, 17      Frame clock of its write CRC, *c* + WL + WCRCL -
+                           RL + GATE
+=============  ==========  ===================================================
+
+A code changes in clock *t* only if its lane was not busy in clock *t* - 2.
+When a setting or probe changes while its lane is busy, the AFE code keeps
+its old value and takes the new one in the third clock after the lane's last
+busy clock. This covers a probe that an engine drops when a controller
+command abandons its step (section 4.4), whose lanes the controller's burst
+keeps busy.
+
 9 Registers
 ===========
 

@@ -602,7 +602,8 @@ a_override          An override writes shadow and wins over a tracker step
 a_step              A tracker step writes shadow
 a_keep              Without a write no copy changes
 a_afe               The AFE register takes the owner's probe where enabled and
-                    live elsewhere, one clock later
+                    live elsewhere, one clock later, and keeps its value in a
+                    clock after one in which its lane was busy
 a_prev_kept,        After a swap, previous holds the replaced live code until
 a_rollback_exact    a restore or training load, so a rollback restores
                     exactly that code
@@ -615,7 +616,8 @@ a_live_cause        Live changes only in a clock with a swap, a rollback, a
                     training load or a restore
 ==================  ==========================================================
 
-The internal gate register has no port, so an assertion ties it to the
+The internal gate register and the store's copy of the busy bits have no
+port, so assertions (a_gate_register, a_busy_register) tie them to the
 reference to keep the induction at depth 1.
 
 4.2.6 Monitor window
@@ -882,6 +884,7 @@ store_swap_prev      Swap copies shadow into previous              3      a_prev
 store_swap_first     Swap wins over rollback and load              2      a_load
 store_step_wins      Tracker step wins over an override            2      a_rollback
 store_afe_live       AFE register ignores the probe                2      a_afe
+store_afe_busy       AFE register ignores its lane's busy bit      3      a_afe
 store_gate_probe     Gate output ignores the probe                 2      a_gate
 store_dead_lane      Dead lanes ask for an update                  3      a_track_diff
 store_ov_field       Override takes the wrong field                2      a_swap
