@@ -119,15 +119,15 @@ coverage-run:
 # ----------------------------------------------------------------------------
 # Only passing runs add coverage. A run that did not pass fails the target,
 # unless the known failures list it, and then it is left out. The counts of a run are found
-# by its name in the data or log folder of its suite, and a passing run
-# without them fails the target.
+# by its name in the data or log folder of its suite, one file for each model
+# that the run built, and a passing run without them fails the target.
 coverage-merge: coverage-run
 	@data=; missing=0; \
 	for status in $(COV_BUILD)/results/*.status $(COV_BUILD)/*/results/*.status; do \
 	  [ -f $$status ] || continue; \
 	  run=$$(basename $$status .status); suite=$$(dirname $$(dirname $$status)); \
 	  found=$$(ls $$suite/data/$$run.dat $$suite/data/$$run.*.dat $$suite/logs/$$run.dat \
-	    2>/dev/null | head -n 1); \
+	    2>/dev/null | tr '\n' ' '); \
 	  if [ "$$(cat $$status)" != pass ]; then \
 	    if awk -v run="$$run" '$$1 == run { found = 1 } END { exit !found }' \
 	         dv/tests/known_failures.txt; then \
