@@ -26,6 +26,16 @@ namespace {
 
 using namespace eye;
 
+// Bursts a point of the scans that read a whole eye map, 15 unless the run
+// gives +soak=N. A shortened scan keeps every check of the full one, so N
+// must be at least 4, below which the edges are not checked.
+int map_bursts(Harness& h, const TestArgs& args, const char* test) {
+  const int bursts = static_cast<int>(soak_length(args, 15));
+  h.check(bursts >= 4 && bursts <= 15, "%s: +soak=%d bursts a point, 4 to 15 allowed", test,
+          bursts);
+  return std::min(15, std::max(4, bursts));
+}
+
 // ============================================================================
 // eye_scan
 // ============================================================================
@@ -226,12 +236,13 @@ int test_eye_scan_abort(const TestArgs& args) {
   // A later scan works
   settings = read_settings(h);
   upper.check_result = true;
-  upper.bursts       = 15;
+  upper.bursts       = map_bursts(h, args, test);
   upper.act          = nullptr;
   ScanOutcome later  = run_scan(h, watch, upper, test);
   if (later.ended) {
     check_settings_kept(h, settings, test, "after the later scan");
-    check_scan(h, read_ram(h), model_scan(h, lane, false, 15, settings.live_rx[lane]), test);
+    check_scan(h, read_ram(h),
+               model_scan(h, lane, false, upper.bursts, settings.live_rx[lane]), test);
   }
 
   ctrl.config().traffic = false;
@@ -372,18 +383,19 @@ int test_eye_scan_denied(const TestArgs& args) {
   apb.wr(PK_REG_CTRL, PK_CTRL_EYE_START);
   bool requested = h.run_until([&] { return watch.find(kTypeEye, waiting) >= 0; }, 4000);
   h.check(requested, "%s: no request for the later scan", test);
-  apb.wr(PK_REG_EYE_CFG, eye_cfg(other, true, 15));
+  const int bursts = map_bursts(h, args, test);
+  apb.wr(PK_REG_EYE_CFG, eye_cfg(other, true, bursts));
   ctrl.config().grant = Grant::Prompt;
   ScanRequest request;
   request.lane         = other;
   request.lower        = true;
-  request.bursts       = 15;
+  request.bursts       = bursts;
   request.start        = false;
   request.first_window = waiting;
   ScanOutcome outcome  = requested ? run_scan(h, watch, request, test) : ScanOutcome();
   if (outcome.ended) {
     check_settings_kept(h, settings, test, "after the later scan");
-    check_scan(h, read_ram(h), model_scan(h, other, true, 15, settings.live_rx[other]), test);
+    check_scan(h, read_ram(h), model_scan(h, other, true, bursts, settings.live_rx[other]), test);
   }
   ctrl.config().traffic = false;
   h.check(ctrl.drain(), "%s: controller reads not all returned", test);
@@ -542,7 +554,8 @@ int test_eye_scan_training(const TestArgs& args) {
   ctrl.config().grant_delay  = 1500;
   h.run(1000);
   h.check(!watch.windows[retrain].done(), "%s: retrain ended within 1,000 clocks", test);
-  apb.wr(PK_REG_EYE_CFG, eye_cfg(lane, false, 15));
+  const int bursts = map_bursts(h, args, test);
+  apb.wr(PK_REG_EYE_CFG, eye_cfg(lane, false, bursts));
   apb.wr(PK_REG_IRQ_STATUS, 0xFFFFFFFFu);
   apb.wr(PK_REG_CTRL, PK_CTRL_EYE_START);
   uint32_t status = apb.rd(PK_REG_EYE_STATUS);
@@ -572,7 +585,7 @@ int test_eye_scan_training(const TestArgs& args) {
          static_cast<long long>(watch.windows[retrain].fall),
          static_cast<long long>(watch.windows[scan].rise));
   watch.arm(lane, false, codes);
-  bool finished = h.run_until([&] { return watch.windows[scan].done(); }, scan_limit(h, 15));
+  bool finished = h.run_until([&] { return watch.windows[scan].done(); }, scan_limit(h, bursts));
   if (!h.check(finished, "%s: eye scan after the retrain not finished", test)) return h.errors();
   h.run(8);
   status = apb.rd(PK_REG_EYE_STATUS);
@@ -584,7 +597,7 @@ int test_eye_scan_training(const TestArgs& args) {
   h.check(watch.foreign_changes == 0, "%s: the scan moved another lane or the other slicer", test);
   h.check(h.codes() == codes, "%s: AFE codes after the scan differ from before", test);
   check_settings_kept(h, settings, test, "after the scan");
-  check_scan(h, read_ram(h), model_scan(h, lane, false, 15, settings.live_rx[lane]), test);
+  check_scan(h, read_ram(h), model_scan(h, lane, false, bursts, settings.live_rx[lane]), test);
   ctrl.config().traffic = false;
   h.check(ctrl.drain(), "%s: controller reads not all returned", test);
   h.finish();
