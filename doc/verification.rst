@@ -1108,13 +1108,14 @@ finishes. Only runs that pass add their counts, and the counts of one source
 location are joined over every instance and build.
 
 The coverage list (``dv/coverage_tests.mk``) is a subset of the top-level
-test list on the full build. It was chosen from the counts of single runs:
-a run is listed when it hits lines, branches or cover points that no other
-listed run hits, and among runs that hit the same points the shortest on
-the instrumented model is kept. Every listed run must also be in the test
-list, which the target checks. No test leaves ``make test``, where every
-run, the soak runs at full length among them, is made with every checker
-bound.
+test list on the full build. It was chosen from the counts of single runs
+on the instrumented build with every checker bound, merged with the counts
+of the unit testbenches. Runs were added cheapest first, by processor time
+for the points still missing, until every unit reached its limit and every
+cover point that a passing run reaches was hit. Every listed run must also
+be in the test list, which the target checks. No test leaves ``make
+test``, where every run, the soak runs at full length among them, is made
+with every checker bound.
 
 A soak run repeats the same tracking and update steps for its whole length,
 so its coverage is reached early, while its pass criteria (the tracking
@@ -1122,21 +1123,29 @@ error over the whole drift, or a dead lane that never moves) need the full
 length. Such a run can take ``+soak=N`` in the coverage list only, and then
 runs its soak for N clocks (N updates for ``update_cost``). The soak tests
 are ``track_drift``, ``track_drift_max``, ``train_latency``,
-``update_cost``, ``update_cost_rl16`` and ``both_eyes_closed``. The soak
-runs of the coverage list are listed in the table below. The other soak
-tests added no point that the listed runs miss (``track_drift`` at 100,000
-clocks and ``track_drift_max`` at 50,000 were measured), so they are not in
-the list.
+``update_cost``, ``update_cost_rl16`` and ``both_eyes_closed``. The scans
+of ``eye_scan_abort``, ``eye_scan_denied`` and ``eye_scan_training`` that
+read a whole eye map take N bursts a point instead of 15. N must be 4 or
+more, because the edges of a map are checked only from 4 bursts a point,
+and a smaller N fails the run. The shortened run of the coverage list is
+listed in the table below. The other soak tests added no point that the
+listed runs miss (``track_drift`` at 100,000 clocks, ``track_drift_max``
+at 50,000, ``both_eyes_closed`` at 100,000 and the scans of
+``eye_scan_training`` at 4 bursts a point were measured), so they are not
+in the list.
 
-======================  ===============  ===============
-Run                     make test        make coverage
-======================  ===============  ===============
-``both_eyes_closed.1``  500,000 clocks   100,000 clocks
-======================  ===============  ===============
+======================  ====================  ====================
+Run                     make test             make coverage
+======================  ====================  ====================
+``eye_scan_denied.1``   15 bursts a point     4 bursts a point
+======================  ====================  ====================
 
-The shortened ``both_eyes_closed`` still holds the dead lane out of about 90
-tracking requests and a retrain of a healthy lane, and its read count must
-exceed a tenth of the soak, which is the full run's 50,000 at full length.
+A shortened eye scan is checked point by point and at its edges against the
+model at its own depth, as the full scan is.
+
+A test that builds several models in turn (the latency loops, for example)
+writes the counts of each model to a file of its own, and the merge takes
+every file of a passing run.
 
 The target fails when lines or branches of the RTL are under 90%, or when a
 cover point of the test plan (section 7 of the test plan) is missing from
@@ -1159,32 +1168,44 @@ report.
 6.3 Results
 -----------
 
-The coverage list was chosen from the counts of single runs of the test
-list on the instrumented build, before every checker was bound into it. The
-counts of 27 of its 32 runs, merged with those of the 40 unit runs, give the
-figures in the table below. The four eye-scan runs ``eye_scan_settle``,
-``eye_scan_abort``, ``eye_scan_training`` and ``eye_scan_denied`` (seed 1)
-are listed for the scanner's start, settle and abort paths, which the other
-runs miss, and the shortened ``both_eyes_closed`` for the monitor checker's
-cover points. Their counts are not in these figures. The full scan
-(``eye_scan``) is left out, because its instrumented run took over 1,800
-seconds on a loaded machine, the run limit of the target, and each scanner
-path that the other runs miss is the subject of one of the four shorter
-scans.
+The figures in the table below merge the counts of the listed runs but
+``track_range`` with those of the 40 unit runs. The eye scanner reaches its
+limit only with the unit counts of the pattern engine's neighbours, and the
+monitor's branches and the sequencer's lines are at the limit with one or
+two points to spare, so a change to the list must be checked against the
+report.
 
-=====================================  ===================  ==================
-Figure                                 Measured             Target
-=====================================  ===================  ==================
-Lines of the RTL                       98.1%                90%
-Branches of the RTL                    96.4%                90%
-Least unit other than the eye          90.0% (monitor       90%
-scanner                                branches)
-Eye scanner lines and branches         86.4% and 89.1%      90%
-Cover points of the test plan hit      18 of 18             all
-=====================================  ===================  ==================
+=======================================  ===================  ==================
+Figure                                   Measured             Target
+=======================================  ===================  ==================
+Lines of the RTL                         96.3%                90%
+Branches of the RTL                      95.9%                90%
+Least unit                               90.0% (monitor       90%
+                                         branches)
+Eye scanner lines and branches           90.9% and 93.8%      90%
+Cover points of every bound checker      25 of 29             all
+Cover points of the test plan            17 of 19             all
+=======================================  ===================  ==================
 
-These are the same points that all 79 measured runs of the test list hit
-together. The monitor checker's cover points were not in that build.
+``c_probe_clip`` and ``c_threshold_range_end`` are left for
+``track_range``, which alone drives a threshold to the end of its range.
+The monitor checker's ``c_clear_with_event`` (MON_CLEAR in the clock of a
+counted event) and ``c_bucket_saturated`` (a full window bucket) were hit by
+none of the 49 runs measured, so the target fails on them until a test
+reaches them.
+
+The processor time of the parts of the target is listed in the table below,
+measured on a loaded machine. The coverage model's fast path stays at -O1,
+because at -O2 two of its eight fast files alone took more than 25 minutes
+of processor time to compile, against 878 seconds for the whole -O1 build.
+
+=======================================  ====================
+Part                                     Processor time
+=======================================  ====================
+Instrumented build (-O1)                 878 s
+Listed runs but ``track_range``          754 s
+Unit testbenches, builds and 40 runs     490 s
+=======================================  ====================
 
 7 Mutants
 =========
