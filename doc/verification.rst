@@ -1169,10 +1169,9 @@ report.
 -----------
 
 The figures in the table below merge the counts of the listed runs but
-``track_range`` with those of the 40 unit runs. The eye scanner reaches its
-limit only with the unit counts of the pattern engine's neighbours, and the
-monitor's branches and the sequencer's lines are at the limit with one or
-two points to spare, so a change to the list must be checked against the
+``track_range`` with those of the 40 unit runs. The monitor's branches and
+the lines of the eye scanner and the sequencer each stand one point above
+the limit, so a change to the list or the RTL must be checked against the
 report.
 
 =======================================  ===================  ==================
