@@ -1170,9 +1170,9 @@ report.
 
 The figures in the table below merge the counts of the listed runs but
 ``track_range`` with those of the 40 unit runs. The monitor's branches and
-the lines of the eye scanner and the sequencer each stand one point above
-the limit, so a change to the list or the RTL must be checked against the
-report.
+the lines of the eye scanner and the sequencer would each fall under the
+limit with one point fewer, so a change to the list or the RTL must be
+checked against the report.
 
 =======================================  ===================  ==================
 Figure                                   Measured             Target
@@ -1335,7 +1335,20 @@ runs of DV_LONG and COV_LONG start first, and within the mutant lane the rows
 of MUTANT_FIRST do.
 
 The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
-.ci/run``), and aims at 30 minutes on eight.
+.ci/run``), and aims at 30 minutes on eight. The processor time of the
+light targets, each measured on its own on a loaded machine, is listed in
+the table below, and that of the coverage target in section 6.3.
+
+==========================  ====================  ====================
+Target                      Processor time        Wall time
+==========================  ====================  ====================
+``make lint``               52 s                  285 s
+``make elab``               5 s                   25 s
+``make formal``             138 s                 109 s (2 jobs)
+==========================  ====================  ====================
+
+The longest proofs were ``pk_upd_store.prove`` at 65 seconds and
+``pk_aln_gate.prove`` at 16, well inside their 300-second limit.
 
 The summary gives each target's verdict, its wall time and its processor time,
 which is the user and system time of every process that the target waited for.
