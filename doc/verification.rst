@@ -1202,7 +1202,7 @@ of processor time to compile, against 878 seconds for the whole -O1 build.
 Part                                     Processor time
 =======================================  ====================
 Instrumented build (-O1)                 878 s
-Listed runs but ``track_range``          754 s
+Listed runs (``track_range`` 374 s)      1,128 s
 Unit testbenches, builds and 40 runs     490 s
 =======================================  ====================
 

@@ -40,8 +40,8 @@ const TestInfo*              find_test(const std::string& name);
 int                          run_test(const TestInfo& test, const TestArgs& args);
 
 // Soak length of a run in the test's own unit (clocks, updates, or bursts a
-// point of an eye scan), the full length unless the run gives +soak=N. A run given +soak=N fails if
-// its test has no soak.
+// point of an eye scan), the full length unless the run gives +soak=N. A
+// run given +soak=N fails if its test has no soak.
 int64_t soak_length(const TestArgs& args, int64_t full);
 bool    soak_length_read();
 
