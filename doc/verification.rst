@@ -1168,8 +1168,8 @@ report.
 6.3 Results
 -----------
 
-The figures in the table below merge the counts of the listed runs but
-``track_range`` with those of the 40 unit runs. The monitor's branches and
+``make coverage`` with the list above gives the figures in the table below.
+Every listed run and all 40 unit runs passed. The monitor's branches and
 the lines of the eye scanner and the sequencer would each fall under the
 limit with one point fewer, so a change to the list or the RTL must be
 checked against the report.
@@ -1177,21 +1177,19 @@ checked against the report.
 =======================================  ===================  ==================
 Figure                                   Measured             Target
 =======================================  ===================  ==================
-Lines of the RTL                         96.3%                90%
-Branches of the RTL                      95.9%                90%
+Lines of the RTL                         97.0%                90%
+Branches of the RTL                      96.1%                90%
 Least unit                               90.0% (monitor       90%
                                          branches)
 Eye scanner lines and branches           90.9% and 93.8%      90%
-Cover points of every bound checker      25 of 29             all
-Cover points of the test plan            17 of 19             all
+Cover points of every bound checker      27 of 29             all
+Cover points of the test plan            19 of 19             all
 =======================================  ===================  ==================
 
-``c_probe_clip`` and ``c_threshold_range_end`` are left for
-``track_range``, which alone drives a threshold to the end of its range.
 The monitor checker's ``c_clear_with_event`` (MON_CLEAR in the clock of a
 counted event) and ``c_bucket_saturated`` (a full window bucket) were hit by
-none of the 49 runs measured, so the target fails on them until a test
-reaches them.
+none of the 49 top-level runs measured, so the target fails on them until a
+test reaches them.
 
 The processor time of the parts of the target is listed in the table below,
 measured on a loaded machine. The coverage model's fast path stays at -O1,
@@ -1205,6 +1203,9 @@ Instrumented build (-O1)                 878 s
 Listed runs (``track_range`` 374 s)      1,128 s
 Unit testbenches, builds and 40 runs     490 s
 =======================================  ====================
+
+With the instrumented model already built, the whole target took 526
+seconds on eight jobs and 1,359 seconds of processor time.
 
 7 Mutants
 =========
