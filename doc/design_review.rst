@@ -169,3 +169,50 @@ outcome for each.
      - The windowed buckets and alarms of every lane and the slice are cleared
        when a retrain completes. The exact counters are kept.
      - ``retrain_window_clear``
+
+3 Review of the Release Source
+==============================
+
+The cases below came from a reading of the release 1.0 source and from the
+unit checkers once they were bound into every top-level build. The table
+gives the outcome for each.
+
+.. list-table:: Release source review cases
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - R1
+     - The checkers of six units were compiled by no build and those of three
+       more only by their unit benches, so their assertions never ran at the
+       top level.
+     - Serious
+     - Every checker file of the two checker folders is bound into every
+       top-level build, the coverage build and lint from one wildcard list.
+     - every run of ``make test``
+   * - R2
+     - TRACK.HYSTERESIS lowered from 7 to 2 leaves a vote count past the new
+       level, and the lane steps on its next decision even against its vote.
+     - Serious
+     - A lane steps only when the vote that reaches the level points the same
+       way. A change of D_MARGIN, D_FLOOR or RANGE drops the steps of the gap
+       in hand, and a cleared ENABLE acts as a retrain grant.
+     - ``track_config_change``
+   * - R3
+     - A controller command abandons an engine's step, the engine drops its
+       probe, and the lane's AFE code falls back to live while the
+       controller's burst is in flight.
+     - Serious
+     - The settings store keeps a lane's AFE codes while the lane is busy.
+     - ``eye_scan_command``, ``cmd_in_training``
+   * - R4
+     - The tRFC and hand-back thresholds of the command path had no proof,
+       and their assertions had never been shown to fire.
+     - Minor
+     - A proof of the sequencer with free inputs, the same properties as
+       bound assertions, and seven planted faults caught by both.
+     - ``make formal`` (``pk_seq_ref``), ``ref_phase``, ``ref_init_phase``
