@@ -283,6 +283,19 @@ monitor_exact          1, 2   BUCKET_LOG2 8 and 6, alarms out of reach. Random  
                               the reference at 20 points, read data and
                               ``dfi_rddata_err`` of every injected burst, and
                               zero in the first read after MON_CLEAR.
+monitor_saturate       1      BUCKET_LOG2 10, both alarm levels 0xFFFF,         Target 4
+                              RETRAIN_LIMIT 0. Every pair of one byte group's
+                              lanes illegal in 3,400 back-to-back reads. Its
+                              WINDOW registers and SLICE_WINDOW read 0xFFFF,
+                              not a wrapped count, ILLEGAL and CRC_RD0/1 equal
+                              the injected counts, ALARMS, LANE_STAT, the
+                              ALARM and ESCALATION interrupts and retrain
+                              state 3 with no retrain request. Then MON_CLEAR
+                              written three times into back-to-back reads of 1
+                              to 20 illegal pairs a lane. Each counter holds
+                              exactly the events from one burst on, the same
+                              burst for every counter and at the same distance
+                              from the write in each of the three clears.
 alarm_retrain          1      LANE_ALARM 8, then SLICE_ALARM 24 over all        Target 4
                               lanes. Retrain request (type 1) within 1,024
                               clocks of the crossing, ALARMS, LANE_STAT and

@@ -1565,6 +1565,298 @@ int test_monitor_exact(const TestArgs& args) {
 }
 
 // ============================================================================
+// monitor_saturate
+// ============================================================================
+// One byte group's lanes carry an illegal pair in every pair of back-to-back
+// reads until each of their windows holds more than the 16-bit maximum. The
+// clock in which a MON_CLEAR takes effect is on no port, so each count left
+// by a clear must equal the events of the bursts from one cut on, the same
+// cut on every counter and at the same distance from the write every time.
+struct BurstEvents {
+  int64_t                   clock = 0;  // return on the DFI
+  std::array<int, kRxLanes> illegal{};
+  std::array<bool, kGroups> crc_fail{};
+};
+
+// Plans `pairs(lane, burst)` illegal pairs on each lane of every read and
+// records the events of each burst as the codec model decodes them
+void plan_bursts(Bench& b, std::vector<BurstEvents>& bursts,
+                 const std::function<int(int lane, size_t burst)>& pairs) {
+  b.inject.read_plan = [&b, &bursts, pairs](int64_t clock, uint32_t addr, PairPlan& plan) {
+    const LineCode& code = LineCode::shared();
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      int count = pairs(lane, bursts.size());
+      for (int pair = 0; pair < count; ++pair) {
+        plan.pairs[{lane, pair}] = {code.illegal_first(), code.illegal_second()};
+      }
+    }
+    if (plan.pairs.empty()) return false;
+    std::array<Symbols, kRxLanes> rx = tlm::read_symbols(b.h.dram().read_memory(addr));
+    plan.apply(rx);
+    tlm::BurstDecode decode = tlm::decode_burst(rx);
+    BurstEvents      events;
+    events.clock    = b.inject.read_event(clock);
+    events.illegal  = decode.illegal;
+    events.crc_fail = decode.crc_fail;
+    bursts.push_back(events);
+    return true;
+  };
+}
+
+struct ExactCounts {
+  std::array<uint32_t, kRxLanes> illegal{};
+  std::array<uint32_t, kGroups>  crc_read{};
+  std::array<uint32_t, kGroups>  crc_write{};
+};
+
+ExactCounts read_exact(Bench& b) {
+  ExactCounts counts;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    counts.illegal[lane] = b.apb().lane_rd(lane, PK_LN_ILLEGAL);
+  }
+  counts.crc_read[0]  = b.apb().rd(PK_REG_CRC_RD0);
+  counts.crc_read[1]  = b.apb().rd(PK_REG_CRC_RD1);
+  counts.crc_write[0] = b.apb().rd(PK_REG_CRC_WR0);
+  counts.crc_write[1] = b.apb().rd(PK_REG_CRC_WR1);
+  return counts;
+}
+
+void queue_reads(Bench& b, int count) {
+  for (int n = 0; n < count; ++n) b.ctrl().read(static_cast<uint32_t>(n % 16) * 64u);
+}
+
+bool wait_quiet(Bench& b, const char* test) {
+  bool quiet = b.h.run_until([&] { return b.ctrl().quiet() && b.inject.idle(); }, 20000);
+  return b.h.check(quiet, "%s: reads not drained", test);
+}
+
+int test_monitor_saturate(const TestArgs& args) {
+  const char*    test             = "monitor_saturate";
+  const int      group            = static_cast<int>(args.seed % kGroups);
+  const uint32_t lanes            = (0xFFu << (kGroupDq * group)) | (1u << (kDqLanes + group));
+  const int      kLog2            = 10;
+  const int      kSaturatingReads = 3400;  // 68,000 pairs a lane, 2,464 if wrapped
+  const uint32_t kMax             = 0xFFFFu;
+  Bench          b(args);
+  bring_up(b);
+  Controller& ctrl = b.ctrl();
+
+  // The first alarm crossing stops escalation, so no retrain clears the windows
+  b.apb().wr(PK_REG_RETRAIN, 0);
+  set_monitor(b, kLog2, kMax, kMax);
+  for (int n = 0; n < 16; ++n) ctrl.write(static_cast<uint32_t>(n) * 64u, ctrl.random_burst());
+  ctrl.drain();
+  b.h.run(ctrl.config().hazard);
+  check_clean_link(b, test);
+  clear_irq(b);
+
+  // --------------------------------------------------------------------------
+  // Saturation
+  // --------------------------------------------------------------------------
+  std::vector<BurstEvents> bursts;
+  bursts.reserve(kSaturatingReads);
+  plan_bursts(b, bursts, [lanes](int lane, size_t) { return ((lanes >> lane) & 1u) ? kPairs : 0; });
+  const int64_t start = b.now();
+  queue_reads(b, kSaturatingReads);
+  wait_quiet(b, test);
+  b.inject.read_plan = nullptr;
+  b.h.note("%s: %zu bursts with every pair illegal on lanes 0x%05x in %lld clocks", test,
+           bursts.size(), lanes, static_cast<long long>(b.now() - start));
+  b.h.check(bursts.size() == static_cast<size_t>(kSaturatingReads), "%s: %zu of %d reads injected",
+            test, bursts.size(), kSaturatingReads);
+
+  ExactCounts want;
+  for (const auto& burst : bursts) {
+    for (int lane = 0; lane < kRxLanes; ++lane) want.illegal[lane] += burst.illegal[lane];
+    for (int g = 0; g < kGroups; ++g) want.crc_read[g] += burst.crc_fail[g] ? 1 : 0;
+  }
+  ExactCounts seen = read_exact(b);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t injected = ((lanes >> lane) & 1u) ? static_cast<uint32_t>(kPairs * bursts.size()) : 0;
+    b.h.check(want.illegal[lane] == injected,
+              "%s: codec model decodes %u illegal pairs on lane %d, %u injected", test,
+              want.illegal[lane], lane, injected);
+    b.h.check(seen.illegal[lane] == injected, "%s: lane %d ILLEGAL %u, %u injected", test, lane,
+              seen.illegal[lane], injected);
+  }
+  for (int g = 0; g < kGroups; ++g) {
+    b.h.check(seen.crc_read[g] == want.crc_read[g], "%s: CRC_RD%d %u, codec model %u", test, g,
+              seen.crc_read[g], want.crc_read[g]);
+    b.h.check(seen.crc_write[g] == 0, "%s: CRC_WR%d %u with no write CRC corrupted", test, g,
+              seen.crc_write[g]);
+  }
+
+  // Every lane window and the slice window well past the maximum
+  uint64_t slice_events = 0;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t window = b.apb().lane_rd(lane, PK_LN_WINDOW) & 0xFFFFu;
+    uint32_t expect = std::min<uint32_t>(want.illegal[lane], kMax);
+    b.h.check(window == expect, "%s: lane %d WINDOW %u after %u pairs, saturated %u", test, lane,
+              window, want.illegal[lane], expect);
+    slice_events += want.illegal[lane];
+  }
+  slice_events += want.crc_read[0] + want.crc_read[1];
+  uint32_t slice = b.apb().rd(PK_REG_SLICE_WINDOW) & 0xFFFFu;
+  b.h.check(slice == kMax, "%s: SLICE_WINDOW %u after %llu events, saturated %u", test, slice,
+            static_cast<unsigned long long>(slice_events), kMax);
+
+  // Alarms at the highest level, escalation stopped at once
+  uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+  uint32_t want_alarms = lanes | (1u << kRxLanes);
+  b.h.check(alarms == want_alarms, "%s: ALARMS 0x%05x, expected 0x%05x", test, alarms, want_alarms);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    bool raised = (b.apb().lane_rd(lane, PK_LN_LANE_STAT) & PK_LN_STAT_ALARM) != 0;
+    b.h.check(raised == (((lanes >> lane) & 1u) != 0), "%s: lane %d LANE_STAT alarm %d", test, lane,
+              raised);
+  }
+  uint32_t irq = irq_status(b);
+  b.h.check((irq & PK_IRQ_ALARM) && (irq & PK_IRQ_ESCALATION),
+            "%s: IRQ_STATUS 0x%03x without ALARM and ESCALATION", test, irq);
+  int state = retrain_state(b);
+  b.h.check(state == 3, "%s: retrain state %d, escalation stopped is 3", test, state);
+
+  // --------------------------------------------------------------------------
+  // MON_CLEAR among events
+  // --------------------------------------------------------------------------
+  // Pair counts of 1 to 20 that differ from burst to burst and lane to lane
+  // make the count left by a clear name its cut, and a lost or doubled burst
+  // match no cut. The write is swept over a few offsets into the stream.
+  const SliceTiming& timing   = b.h.timing();
+  const int64_t      pipeline = ctrl.rdlat() - timing.dfi_to_dram() - timing.rl;
+  const int          kClearReads = 160;
+  int64_t            distance[2] = {INT64_MIN, INT64_MIN};  // illegal pairs, CRC failures
+  for (int sweep = 0; sweep < 3; ++sweep) {
+    bool gap_clear = b.h.run_until(
+        [&] {
+          if (b.watch.ctrl_refs.empty()) return false;
+          int64_t ref = b.watch.ctrl_refs.back();
+          return b.now() > ref + timing.trfc + 8 && b.now() + 2 * kClearReads < ref + timing.trefi;
+        },
+        static_cast<uint64_t>(2 * timing.trefi));
+    if (!b.h.check(gap_clear, "%s: no refresh interval with room for %d reads", test,
+                   kClearReads)) {
+      break;
+    }
+    bursts.clear();
+    plan_bursts(b, bursts, [lanes, sweep](int lane, size_t burst) {
+      if (!((lanes >> lane) & 1u)) return 0;
+      return 1 + static_cast<int>((7 * burst + 3 * static_cast<size_t>(lane) + 5 * sweep) % kPairs);
+    });
+    queue_reads(b, kClearReads);
+    const int64_t lead = 64 + 5 * sweep;
+    b.h.run_until([&] { return !bursts.empty() && b.now() >= bursts.front().clock + lead; }, 400);
+    b.apb().wr(PK_REG_CTRL, PK_CTRL_MON_CLEAR);
+    const int64_t write = b.now() - 1;
+    wait_quiet(b, test);
+    b.inject.read_plan = nullptr;
+    seen = read_exact(b);
+
+    // Bursts back to back over the clocks the clear can take effect in
+    bool back_to_back = bursts.size() == static_cast<size_t>(kClearReads);
+    for (size_t n = 1; back_to_back && n < bursts.size(); ++n) {
+      back_to_back = bursts[n].clock == bursts[n - 1].clock + 1;
+    }
+    back_to_back = back_to_back && bursts.front().clock + 32 <= write &&
+                   bursts.back().clock >= write + 4 + pipeline + 32;
+    if (!b.h.check(back_to_back, "%s: clear %d at %lld without back-to-back bursts around it", test,
+                   sweep, static_cast<long long>(write))) {
+      break;
+    }
+
+    // Each counter must hold the events of its bursts from one cut on. A
+    // CRC failure is known only at the end of its burst, so the CRC counters
+    // may cut at another burst than the illegal-pair counters, but each kind
+    // keeps its distance from the write.
+    using Events  = std::function<uint32_t(const BurstEvents&)>;
+    auto cuts_of  = [&](const Events& events, uint32_t value) {
+      std::vector<int> cuts;
+      uint32_t         suffix = 0;
+      for (int n = static_cast<int>(bursts.size()); n >= 0; --n) {
+        if (n < static_cast<int>(bursts.size())) suffix += events(bursts[static_cast<size_t>(n)]);
+        if (suffix == value && n < static_cast<int>(bursts.size())) cuts.push_back(n);
+      }
+      return cuts;
+    };
+    auto check_cut = [&](const char* name, uint32_t value, const Events& events, int kind) {
+      std::vector<int> cuts = cuts_of(events, value);
+      if (!b.h.check(!cuts.empty(), "%s: clear %d, %s %u is the count of no run of bursts up to "
+                     "the last", test, sweep, name, value)) {
+        return -1;
+      }
+      // The counters restart with the events of the clearing clock, within 4
+      // clocks of the write and at most the read pipeline before the return
+      for (int cut : cuts) {
+        int64_t offset = bursts[static_cast<size_t>(cut)].clock - write;
+        if (offset < 0 || offset > 4 + pipeline) continue;
+        if (distance[kind] != INT64_MIN && offset != distance[kind]) continue;
+        if (cuts.size() == 1) distance[kind] = offset;
+        return cut;
+      }
+      b.h.fail("%s: clear %d, %s %u restarts at the burst returned %lld clocks from the write, 0 "
+               "to %lld allowed, %lld at the first clear", test, sweep, name, value,
+               static_cast<long long>(bursts[static_cast<size_t>(cuts.front())].clock - write),
+               static_cast<long long>(4 + pipeline), static_cast<long long>(distance[kind]));
+      return -1;
+    };
+
+    int cut = -1;
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      if (!((lanes >> lane) & 1u)) {
+        b.h.check(seen.illegal[lane] == 0, "%s: clear %d, lane %d ILLEGAL %u with no event", test,
+                  sweep, lane, seen.illegal[lane]);
+        continue;
+      }
+      char name[32];
+      std::snprintf(name, sizeof name, "lane %d ILLEGAL", lane);
+      int lane_cut = check_cut(
+          name, seen.illegal[lane],
+          [lane](const BurstEvents& e) { return static_cast<uint32_t>(e.illegal[lane]); }, 0);
+      if (lane_cut < 0) continue;
+      if (cut < 0) cut = lane_cut;
+      b.h.check(lane_cut == cut, "%s: clear %d, lane %d restarts at burst %d, another lane at %d",
+                test, sweep, lane, lane_cut, cut);
+    }
+    int crc_cut = -1;
+    for (int g = 0; g < kGroups; ++g) {
+      b.h.check(seen.crc_write[g] == 0, "%s: clear %d, CRC_WR%d %u", test, sweep, g,
+                seen.crc_write[g]);
+      if (g != group) {
+        b.h.check(seen.crc_read[g] == 0, "%s: clear %d, CRC_RD%d %u with no event", test, sweep, g,
+                  seen.crc_read[g]);
+        continue;
+      }
+      char name[32];
+      std::snprintf(name, sizeof name, "CRC_RD%d", g);
+      crc_cut = check_cut(
+          name, seen.crc_read[g],
+          [g](const BurstEvents& e) { return e.crc_fail[g] ? 1u : 0u; }, 1);
+    }
+    if (cut >= 0 && crc_cut >= 0) {
+      b.h.note("%s: clear %d written at %lld, ILLEGAL restarts at the burst returned %lld clocks "
+               "later, CRC_RD%d at the one returned %lld clocks later, %zu bursts",
+               test, sweep, static_cast<long long>(write),
+               static_cast<long long>(bursts[static_cast<size_t>(cut)].clock - write), group,
+               static_cast<long long>(bursts[static_cast<size_t>(crc_cut)].clock - write),
+               bursts.size());
+    }
+  }
+
+  slice = b.apb().rd(PK_REG_SLICE_WINDOW) & 0xFFFFu;
+  b.h.check(slice == kMax, "%s: SLICE_WINDOW %u after the clears, saturated %u", test, slice, kMax);
+  check_no_request(b, kTypeRetrain, 0, test, "with RETRAIN_LIMIT 0");
+  b.h.check(b.inject.injected_closed == 0, "%s: %llu injected reads met a closed eye", test,
+            static_cast<unsigned long long>(b.inject.injected_closed));
+  b.h.check(b.inject.reads_compared == b.inject.reads_injected,
+            "%s: %llu of %llu injected reads compared with the codec model", test,
+            static_cast<unsigned long long>(b.inject.reads_compared),
+            static_cast<unsigned long long>(b.inject.reads_injected));
+  report_traffic(b, test);
+  b.h.note("%s: %llu clocks", test, static_cast<unsigned long long>(b.h.now()));
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
 // alarm_retrain
 // ============================================================================
 int test_alarm_retrain(const TestArgs& args) {
@@ -3521,6 +3813,7 @@ const std::vector<TestInfo>& upd_tests() {
       {"update_denied", test_update_denied, false},
       {"late_ack_withdrawn", test_late_ack_withdrawn, true},
       {"monitor_exact", test_monitor_exact, false},
+      {"monitor_saturate", test_monitor_saturate, false},
       {"alarm_retrain", test_alarm_retrain, false},
       {"alarm_mid_update", test_alarm_mid_update, false},
       {"alarm_in_denial", test_alarm_in_denial, false},

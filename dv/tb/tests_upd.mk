@@ -9,6 +9,7 @@ DV_TESTS_UPD := \
   late_ack_withdrawn.1 \
   rollback_once.1 \
   monitor_exact.1 monitor_exact.2 \
+  monitor_saturate.1 \
   alarm_retrain.1 \
   alarm_mid_update.1 \
   alarm_in_denial.1 \
