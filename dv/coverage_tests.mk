@@ -9,8 +9,8 @@
 # ----------------------------------------------------------------------------
 # Each run hits lines, branches or cover points that the others miss. The
 # eye-scan runs close the scanner's start, settle and abort paths, and
-# monitor_exact, alarm_retrain and both_eyes_closed the monitor checker's
-# cover points.
+# monitor_exact, monitor_saturate, alarm_retrain and both_eyes_closed the
+# monitor checker's cover points.
 COV_TESTS := \
   smoke.1 \
   reg_access.1 \
@@ -25,6 +25,7 @@ COV_TESTS := \
   alarm_mid_update.1 \
   alarm_retrain.1 \
   monitor_exact.1 \
+  monitor_saturate.1 \
   update_refresh_verify.1 \
   retrain_drain.1 \
   gap_last_restore.1 \
