@@ -9,8 +9,9 @@
 # ----------------------------------------------------------------------------
 # Chosen from single runs on the instrumented build with every checker bound,
 # merged with the unit testbenches, cheapest run first for the points still
-# missing. track_range alone reaches a threshold at its range end, and
-# cmd_in_init_step the sequencer's drain after an abandoned step.
+# missing. track_range alone reaches a threshold at its range end,
+# cmd_in_init_step the sequencer's drain after an abandoned step, and
+# monitor_saturate the monitor's saturated bucket and a clear among events.
 COV_TESTS := \
   train_all_dead.1 \
   reg_access.1 \
@@ -23,6 +24,7 @@ COV_TESTS := \
   late_ack_withdrawn.1 \
   alarm_mid_update.1 \
   alarm_retrain.1 \
+  monitor_saturate.1 \
   bad_override_alarm.1 \
   escalation.1 \
   cmd_in_init_step.1 \
