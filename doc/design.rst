@@ -383,24 +383,33 @@ the retrain loads new live values. From the grant until the next tracked gap
 starts, every lane clears its votes, its references and both baselines, so
 the tracker resumes as it does after the first training.
 
-A TRACK change is handled in the same way, with the baselines and a pending
-verify kept. The tracker registers HYSTERESIS, D_MARGIN, D_FLOOR and RANGE
-twice on entry and compares the two copies, so the change strobe
+A lane steps only when the vote of the decision points the same way as the
+step and brings the count to HYSTERESIS. At a fixed level this is the plain
+sign-sign rule, because a count below the level reaches it only with a vote
+in its own direction. After the level is lowered, a count gathered at the
+old level can stand past the new one (up to six at HYSTERESIS 7), and the
+rule keeps such a lane from stepping on a decision with no vote or a vote
+against it. The votes are therefore kept over every TRACK change but a clear
+ENABLE.
+
+The tracker registers HYSTERESIS, D_MARGIN, D_FLOOR and RANGE twice on entry
+and compares the two copies of the last three, so the change strobe
 (``retune``) is a flop and rises in the clock in which the lanes take the
-new values. Before that clock every vote and probe of a lane was formed
-from the old values, and a gap that ends then posts its steps. From the
-clock after it the gap in hand posts nothing. It otherwise runs to its end
-as usual, so it verifies a pending swap and the gap kinds keep their order.
-Every lane holds its accumulators and references clear until the next
-tracked gap starts (``revote``). Without the clear, votes gathered at
-HYSTERESIS 7 kept an accumulator at up to six, and a lane stepped on the
-next decision after the level was lowered to 2, even against its vote. Held steps are dropped
-at the change, and steps that a gap ending in the clock of the change keeps
-for later are dropped in the clock after it. A clear TRACK.ENABLE acts as a
-retrain grant: the gap in hand ends as after a swap, a pending verify is
-cancelled, and every lane clears its votes, references and baselines until
-the next tracked gap. A change of RANGE moves no setting, because the clamp
-window is compared with the live value afresh at every probe.
+new values. Before that clock every probe of a lane was formed from the old
+values, and a gap that ends then posts its steps. From the clock after it
+the gap in hand posts nothing, because its probe points, limit test and
+clamp window may mix both values. It otherwise runs to its end as usual, so
+it verifies a pending swap and the gap kinds keep their order. Held steps
+are dropped at the change, and steps that a gap ending in the clock of the
+change keeps for later are dropped in the clock after it. After a change of
+D_MARGIN the lanes also clear their references, which were summed at the
+old D, until the next tracked gap starts (``revote`` with the D_MARGIN
+flag). A change of RANGE moves no setting, because the clamp window is
+compared with the live value afresh at every probe.
+
+A clear TRACK.ENABLE acts as a retrain grant: the gap in hand ends as after
+a swap, a pending verify is cancelled, and every lane clears its votes,
+references and baselines until the next tracked gap.
 
 3.5 Threshold calibration
 -------------------------

@@ -524,11 +524,22 @@ finds the FIFO empty.
 
 Software can write TRACK at any time. A field counts as changed when a write
 gives it a new value, and a write that changes no field has no effect. In the
-rules below, clock *a* is the access phase of the write.
+rules below, clock *a* is the access phase of the write. A change of
+HYSTERESIS, D_MARGIN, D_FLOOR or RANGE is used by the drift tracker from
+clock *a* + 3.
 
-A change of HYSTERESIS, D_MARGIN, D_FLOOR or RANGE is used by the drift
-tracker from clock *a* + 3. Nothing that the tracker gathered or decided
-under the old values counts under the new ones:
+The votes that the lanes have counted are kept over a change of any of these
+four fields. A vote is the sign of the difference of two error sums and
+stays a valid estimate of the direction of the centre under any level,
+probe distance or limit. A setting steps only when a vote in the direction
+of the step brings its count to HYSTERESIS. A count left at or past a
+lowered level therefore moves the setting at the next vote in its own
+direction, and a vote against it counts down as usual. The swap baselines
+and a verify still due are kept too.
+
+A change of D_MARGIN, D_FLOOR or RANGE also acts on the steps not yet
+written, because the probe points, the limit test and the clamp window of a
+gap in hand may have been formed partly from the old values:
 
 - A refresh gap handed back in clock *a* + 4 or earlier writes its steps into
   shadow as usual.
@@ -536,12 +547,8 @@ under the old values counts under the new ones:
   after clock *a* + 4 writes no step into shadow. It otherwise runs as usual
   and verifies a pending swap.
 - Every step decided in an earlier gap and not yet written is dropped.
-- The first gap started in clock *a* + 4 or later begins with no vote and
-  no reference, and the gaps after it gather votes from there as usual.
 
-The swap baselines and a verify still due are kept, because they do not
-depend on these fields. The effect of each field is given in the table
-below.
+The effect of each field is given in the table below.
 
 ==========  ====================================================================
 Field       Effect of a change
@@ -553,18 +560,20 @@ ENABLE      Cleared: the tracker takes no further refresh gap. A gap in use
             cancelled, and the votes, references and baselines of every lane
             are cleared. Set again: the tracker resumes from the next refresh
             gap as it does after training.
-HYSTERESIS  The votes are counted again from zero, so a setting moves only
-            after HYSTERESIS votes at the new level, whether it was raised or
-            lowered.
-D_MARGIN    The probe distance D is sized anew. The votes, and the error sums
-            that one-sided probes are compared with, were taken at the old D
-            and are cleared.
+HYSTERESIS  The votes are kept and counted toward the new level. Steps not
+            yet written are kept.
+D_MARGIN    The probe distance D is sized anew. The references that one-sided
+            probes are compared with were summed at the old D, and are
+            cleared from clock *a* + 4 up to the first gap started in clock
+            *a* + 4 or later. Until a parameter has had a pair again, its
+            one-sided probes vote against PASS_TOL at the trained edge. The
+            votes are kept.
 D_FLOOR     The limit flag is judged at the new floor from the next probe. The
-            votes are counted again from zero.
+            votes and references are kept.
 RANGE       No setting is moved by the change. A setting that lies outside its
             trained value plus or minus the new RANGE steps only toward that
             range, and a step away from it is not posted and sets the clamp
-            flag (CLAMP interrupt).
+            flag (CLAMP interrupt). The votes and references are kept.
 ==========  ====================================================================
 
 6 DRAM Command Port and DRAM Behaviour

@@ -668,12 +668,13 @@ a_retrain_drop      The first tracked gap after a retrain grant starts with
                     no step pending in the lanes
 a_retrain_forget    The lanes forget votes, references and baselines from a
                     retrain grant up to the next tracked gap
-a_retune_post       Nothing is posted from the clock after a TRACK change up
-                    to the next tracked gap
-a_retune_drop       The first tracked gap after a TRACK change starts with no
+a_retune_post       Nothing is posted from the clock after ``retune`` (a
+                    change of D_MARGIN, D_FLOOR or RANGE) up to the next
+                    tracked gap
+a_retune_drop       The first tracked gap after ``retune`` starts with no
                     step pending, or drops it in its first clock
-a_retune_revote     The lanes clear their votes and references from the clock
-                    after a TRACK change up to the next tracked gap
+a_retune_revote     The revote strobe is high from the clock after
+                    ``retune`` up to the next tracked gap
 a_disable_post      Nothing is posted from the clock after a clear
                     TRACK.ENABLE up to the next tracked gap
 a_disable_verify    A verify runs only for a swap made with TRACK.ENABLE set
@@ -903,7 +904,7 @@ dft_retrain_post     Gap ending in the grant clock posts           12     a_retr
 dft_retrain_forget   Lanes never told to forget                    2      a_disable_forget
 dft_retune_post      TRACK change leaves the gap in hand posting   8      a_retune_post
 dft_retune_held      Steps held in the clock of a change kept      49     a_retune_drop
-dft_retune_votes     Votes kept over a TRACK change                2      a_retune_revote
+dft_retune_votes     No revote after a TRACK change                2      a_retune_revote
 dft_disable_verify   Verify due kept over a clear TRACK.ENABLE     15     a_disable_verify
 dft_disable_post     Clear TRACK.ENABLE leaves the gap in hand     8      a_disable_post
                      posting

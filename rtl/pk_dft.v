@@ -119,12 +119,16 @@ module pk_dft (
   reg  [        7:0] rb_margin_q;
   reg  [        7:0] pass_tol_q;
   reg                retune_q;
+  reg                resize_q;
+  reg                ref_stale_q;
 
   wire [TRACK_W-1:0] track_lane = {hyst_q, d_margin_q, floor_q, range_q};
 
   // The lanes take a TRACK change in the clock of retune_q, one clock after
-  // it enters, so the sequencer can drop every step decided from the new
-  // values together with the votes gathered at the old ones.
+  // it enters, so the sequencer can drop the steps of a gap that probed or
+  // judged its range ends under both values. A new HYSTERESIS needs no
+  // strobe, because a lane steps only in the direction of the vote that
+  // reaches the level.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_in_q  <= {TRACK_W{1'b0}};
@@ -135,6 +139,7 @@ module pk_dft (
       rb_margin_q <= 8'd0;
       pass_tol_q  <= 8'd0;
       retune_q    <= 1'b0;
+      resize_q    <= 1'b0;
     end else begin
       track_in_q  <= {cfg_trk_hyst, cfg_trk_margin, cfg_trk_floor, cfg_trk_range};
       hyst_q      <= track_in_q[22:20];
@@ -143,7 +148,8 @@ module pk_dft (
       range_q     <= track_in_q[7:0];
       rb_margin_q <= cfg_rb_margin;
       pass_tol_q  <= cfg_pass_tol;
-      retune_q    <= track_in_q != track_lane;
+      retune_q    <= track_in_q[19:0] != track_lane[19:0];
+      resize_q    <= track_in_q[19:12] != d_margin_q;
     end
   end
 
@@ -246,6 +252,20 @@ module pk_dft (
       .post          (post)
   );
 
+  // References were summed at the old D after a D_MARGIN change, and are
+  // cleared with the sequencer's revote up to the next tracked gap
+  wire ref_clear = revote && ref_stale_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_stale_q <= 1'b0;
+    end else if (resize_q) begin
+      ref_stale_q <= 1'b1;
+    end else if (gap_clear) begin
+      ref_stale_q <= 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Lanes
   // ==========================================================================
@@ -298,7 +318,7 @@ module pk_dft (
           .restore       (restore),
           .drop          (drop),
           .forget        (forget),
-          .revote        (revote),
+          .ref_clear     (ref_clear),
           .add_centre    (add_centre),
           .add_loop      (add_loop),
           .add_plus      (add_plus),

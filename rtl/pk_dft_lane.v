@@ -16,7 +16,7 @@ module pk_dft_lane #(
     input wire       restore,
     input wire       drop,
     input wire       forget,
-    input wire       revote,
+    input wire       ref_clear,
     input wire       add_centre,
     input wire       add_loop,
     input wire       add_plus,
@@ -624,7 +624,9 @@ module pk_dft_lane #(
 
   // Both accumulators step every clock into registers, and decide_lo_q
   // picks the result. The accumulator select and its adder so stay off the
-  // step targets and the shadow values.
+  // step targets and the shadow values. A step needs a vote in its own
+  // direction, because an accumulator filled at a higher HYSTERESIS can
+  // stand past a lowered level.
   function automatic [ACC_W+1:0] acc_step;
     input [ACC_W-1:0] acc;
     input up;
@@ -634,7 +636,9 @@ module pk_dft_lane #(
     begin
       next = up ? acc + 4'd1 : down ? acc - 4'd1 : acc;
       acc_step = {
-        !next[ACC_W-1] && (next >= needed), next[ACC_W-1] && ((ACC_ZERO - next) >= needed), next
+        up && !next[ACC_W-1] && (next >= needed),
+        down && next[ACC_W-1] && ((ACC_ZERO - next) >= needed),
+        next
       };
     end
   endfunction
@@ -685,7 +689,7 @@ module pk_dft_lane #(
       clamp_evt <= take && clamped && !clamp_q[d_par];
       limit_evt <= at_limit && !limit_q[d_par];
 
-      if (rollback || forget || revote) begin
+      if (rollback || forget) begin
         acc_q <= {ACC_W * PAR_N{1'b0}};
       end else if (take) begin
         acc_q[ACC_W*d_par+:ACC_W] <= (step_up || step_down) ? ACC_ZERO : acc_next;
@@ -696,7 +700,7 @@ module pk_dft_lane #(
       end
 
       // Reference for one-sided votes, averaged over the pairs
-      if (forget || revote) begin
+      if (forget || ref_clear) begin
         ref_ok_q <= {PAR_N{1'b0}};
       end else if (take && (d_mode == MODE_PAIR)) begin
         ref_q[REF_W*d_par+:REF_W] <= ref_ok_q[d_par] ? ref_avg : d_both;

@@ -107,7 +107,7 @@ module pk_cover_hold_chk (
     input logic clk,
     input logic rst_n,
     input logic upd_retrain_go,
-    input logic retune,
+    input logic track_change,
     input logic active,
     input logic held_q
 );
@@ -119,18 +119,18 @@ module pk_cover_hold_chk (
 
   c_retrain_held : cover property (upd_retrain_go && held_q);
 
-  // TRACK written with a gap in hand
-  c_track_config_change : cover property (retune && active);
+  // A TRACK field other than ENABLE changed with a gap in hand
+  c_track_config_change : cover property (track_change && active);
 
 endmodule
 
-bind pk_dft_gap pk_cover_hold_chk u_pk_cover_hold_chk (
+bind pk_dft pk_cover_hold_chk u_pk_cover_hold_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .upd_retrain_go(upd_retrain_go),
-    .retune        (retune),
-    .active        (active),
-    .held_q        (held_q)
+    .track_change  (track_in_q[22:0] != track_lane[22:0]),
+    .active        (u_ctl.u_gap.active),
+    .held_q        (u_ctl.u_gap.held_q)
 );
 
 // ============================================================================

@@ -239,9 +239,9 @@ module pk_dft_chk (
   // --------------------------------------------------------------------------
   // TRACK changes
   // --------------------------------------------------------------------------
-  // From the clock after the lanes take a new HYSTERESIS, D_MARGIN, D_FLOOR
-  // or RANGE up to the next tracked gap, nothing is posted, the votes and
-  // references stay clear, and that gap starts with no step held. Steps
+  // From the clock after the lanes take a new D_MARGIN, D_FLOOR or RANGE up
+  // to the next tracked gap, nothing is posted, the sequencer's revote is
+  // high, and that gap starts with no step held. Steps
   // held by a gap that ended in the clock of the change are dropped in the
   // next clock, which may be the next gap's first.
   logic retuned;
@@ -349,7 +349,13 @@ module pk_dft_lane_chk (
     input logic        lo_on,
     input logic        gap_clear,
     input logic        forget,
-    input logic        revote,
+    input logic        ref_clear,
+    input logic [ 1:0] hi_step,
+    input logic [ 1:0] lo_step,
+    input logic        vote_up,
+    input logic        vote_down,
+    input logic        lo_vote_up,
+    input logic        lo_vote_down,
     input logic [ 3:0] pend,
     input logic [15:0] acc,
     input logic [ 3:0] ref_ok,
@@ -378,8 +384,17 @@ module pk_dft_lane_chk (
       forget |=> (acc == 16'd0) && (ref_ok == 4'd0) && (base_rx == 8'd0) && (base_tx == 8'd0)
   );
 
-  // Votes and references gathered under other TRACK settings
-  a_revote_clear: assert property (revote |=> (acc == 16'd0) && (ref_ok == 4'd0));
+  // References summed at an old D
+  a_ref_clear: assert property (ref_clear |=> ref_ok == 4'd0);
+
+  // A step only in the direction of the vote that reached the level
+  a_step_vote_up: assert property (hi_step[1] |-> $past(vote_up));
+
+  a_step_vote_down: assert property (hi_step[0] |-> $past(vote_down));
+
+  a_lo_step_vote_up: assert property (lo_step[1] |-> $past(lo_vote_up));
+
+  a_lo_step_vote_down: assert property (lo_step[0] |-> $past(lo_vote_down));
 
 endmodule
 
@@ -392,8 +407,14 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .prb_en_txph(prb_en_txph),
     .lo_on      (lo_on_q),
     .gap_clear  (gap_clear),
-    .forget     (forget),
-    .revote     (revote),
+    .forget      (forget),
+    .ref_clear   (ref_clear),
+    .hi_step     (hi_step_q[5:4]),
+    .lo_step     (lo_step_q[5:4]),
+    .vote_up     (vote_up_q),
+    .vote_down   (vote_down_q),
+    .lo_vote_up  (lo_vote_up_q),
+    .lo_vote_down(lo_vote_down_q),
     .pend       (pend_q),
     .acc        (acc_q),
     .ref_ok     (ref_ok_q),
