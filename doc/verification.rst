@@ -415,6 +415,15 @@ tool error fails it. Registers without a reset start free on each side, so a
 module whose outputs show such a register before it is written, as the head
 of the write-CRC queue does, is found to differ even from itself.
 
+A split that PDR does not decide in time can be proved with
+``REV_METHOD=matched``, which pairs the registers of the two sides by their
+names and proves each pair and each output equal by induction (``equiv_make``,
+``equiv_simple -seq``, ``equiv_induct -seq``). It assumes that every
+register keeps its name across the change, apart from the instance path that
+a move into a submodule adds, and any pair left unproved fails the run with
+no verdict. ``REV_LATER=revision`` takes the later side from a revision
+instead of the working tree.
+
 The configurations are listed in the table below.
 
 ==============  ==================================================  ============

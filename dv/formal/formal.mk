@@ -129,11 +129,16 @@ $(FORMAL_FAULT_DIR)/%.status: FORMAL_FORCE
 # ----------------------------------------------------------------------------
 # make rev-equiv REV=revision MODULE=module proves the module of the working
 # tree equal from reset to the same module in REV, with every parameter set
-# of the full and the minimal build.
+# of the full and the minimal build. REV_METHOD=matched pairs the registers
+# by name, and REV_LATER takes the later side from a revision.
+REV_METHOD ?= miter
+REV_LATER  ?=
+
 rev-equiv:
 	@test -n "$(REV)" && test -n "$(MODULE)" || \
 	  { echo "rev-equiv needs REV and MODULE" >&2; exit 2; }
-	@bash dv/formal/rev_equiv.sh $(REV) $(MODULE) $(MIN_PARAMS)
+	@REV_EQUIV_METHOD=$(REV_METHOD) REV_EQUIV_LATER=$(REV_LATER) \
+	  bash dv/formal/rev_equiv.sh $(REV) $(MODULE) $(MIN_PARAMS)
 
 # ----------------------------------------------------------------------------
 # Fault check in simulation

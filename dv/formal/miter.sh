@@ -173,3 +173,98 @@ EOF
     miter_verdict=equal
   fi
 }
+
+# ----------------------------------------------------------------------------
+# Proof with matched registers
+# ----------------------------------------------------------------------------
+# Usage: miter_prove_matched DIR GOLD GATE MODULE
+#
+# Proves every parameter set of MODULE as miter_prove does, but pairs the
+# registers of the two sides by name and proves each pair and each output
+# equal by induction over the pairs (equiv_make, equiv_simple -seq and
+# equiv_induct -seq). A flattened name loses its instance path where no
+# other name of its side is left the same, so a register keeps its pair
+# when it moves into a submodule. Every register must otherwise keep its
+# name. A cell left unproved gives no verdict, never a difference, because
+# the method finds no trace. Sets the same variables as miter_prove.
+miter_prove_matched() {
+  local dir=$1 gold=$2 gate=$3 module=$4 root variant index=0 run side
+  root=$(cd "$dir" && pwd)
+
+  miter_variants "$dir/$gold.modules" "$module" > "$dir/variants"
+  [ -s "$dir/variants" ] || no_verdict "module $module is not instantiated under $miter_top"
+
+  miter_proved=0
+  miter_differs=0
+  miter_undecided=0
+  while IFS= read -r variant; do
+    index=$((index + 1))
+    run=$dir/v$index
+    mkdir -p "$run"
+    echo "$variant" > "$run/module"
+
+    # Each side flattened, with the names of its wires
+    for side in "$gold" "$gate"; do
+      {
+        echo "read_rtlil $root/$side.il"
+        echo "hierarchy -top $variant"
+        echo "proc"
+        echo "flatten"
+        echo "memory_map"
+        echo "async2sync"
+        echo "opt_clean"
+        echo "rename $variant $side"
+        echo "write_rtlil $side.flat.il"
+        echo "tee -q -o $side.wires select -list w:*"
+      } > "$run/$side.ys"
+      (cd "$run" && timeout "$timeout_s" yosys -q -l "$side.log" "$side.ys") > /dev/null 2>&1 ||
+        no_verdict "flattening of the $side side of $variant failed, see $run/$side.log"
+      awk -v side="$side" '
+        { sub("^" side "/", ""); names[$0] = 1; list[++n] = $0 }
+        END {
+          for (i = 1; i <= n; i++) {
+            name = list[i]
+            if (name !~ /^[A-Za-z0-9_.]+$/ || name !~ /\./) continue
+            short = name
+            sub(/.*\./, "", short)
+            if (short in names || short in taken) continue
+            taken[short] = 1
+            print "rename " name " " short
+          }
+        }
+      ' "$run/$side.wires" > "$run/$side.rename"
+    done
+
+    {
+      echo "read_rtlil $gold.flat.il"
+      echo "cd $gold"
+      cat "$run/$gold.rename"
+      echo "cd"
+      echo "read_rtlil $gate.flat.il"
+      echo "cd $gate"
+      cat "$run/$gate.rename"
+      echo "cd"
+      echo "equiv_make $gold $gate equiv"
+      echo "hierarchy -top equiv"
+      echo "equiv_simple -seq 5"
+      echo "equiv_induct -seq 5"
+      echo "tee -o status.txt equiv_status"
+      echo "equiv_status -assert"
+    } > "$run/equiv.ys"
+
+    if (cd "$run" && timeout "$timeout_s" yosys -q -l equiv.log equiv.ys) > /dev/null 2>&1; then
+      echo PASS > "$run/result"
+      miter_proved=$((miter_proved + 1))
+    else
+      echo UNPROVED > "$run/result"
+      miter_undecided=$((miter_undecided + 1))
+    fi
+  done < "$dir/variants"
+  miter_count=$index
+
+  if [ "$miter_undecided" -gt 0 ] || [ "$miter_proved" -ne "$miter_count" ]; then
+    miter_verdict=undecided
+  else
+    miter_verdict=equal
+  fi
+}

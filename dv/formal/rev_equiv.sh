@@ -10,6 +10,10 @@
 # default parameters and, when top parameters are given, once more with
 # them, and every parameter set of MODULE in either elaboration is proved.
 # The module must be in the default build.
+# REV_EQUIV_METHOD=matched proves with the registers of both sides paired by
+# name instead of the miter, for a change that keeps every register name.
+# REV_EQUIV_LATER=REV2 takes the later side from revision REV2 instead of
+# the working tree.
 # Prints "MODULE equal to REV" and exits 0 only when every set is proved.
 # A trace on which the outputs part prints "MODULE differs from REV" (exit
 # 1). Anything else, such as an undecided or timed-out proof, a tool error
@@ -21,6 +25,8 @@ cd "$(dirname "$0")/../.."
 rev=${1:-}
 module=${2:-}
 timeout_s=${REV_EQUIV_TIMEOUT:-1200}
+method=${REV_EQUIV_METHOD:-miter}
+later=${REV_EQUIV_LATER:-}
 [ -n "$rev" ] && [ -n "$module" ] ||
   { echo "usage: dv/formal/rev_equiv.sh REV MODULE [PARAMETER=VALUE ...]" >&2; exit 2; }
 shift 2
@@ -30,7 +36,12 @@ no_verdict() {
   exit 3
 }
 
-for tool in git yosys sby yosys-abc; do
+case $method in
+  miter | matched) ;;
+  *) no_verdict "unknown method $method" ;;
+esac
+
+for tool in git yosys sby yosys-abc timeout; do
   command -v "$tool" >/dev/null || no_verdict "$tool is not on PATH"
 done
 
@@ -50,7 +61,15 @@ rm -rf "$work"
 mkdir -p "$work/gold"
 git archive --format=tar "$commit:rtl" | tar -xf - -C "$work/gold" ||
   no_verdict "rtl/ of $rev could not be read"
-cp -R rtl "$work/gate"
+if [ -n "$later" ]; then
+  later_commit=$(git rev-parse --verify --quiet "$later^{commit}") ||
+    no_verdict "$later is not a revision of this repository"
+  mkdir -p "$work/gate"
+  git archive --format=tar "$later_commit:rtl" | tar -xf - -C "$work/gate" ||
+    no_verdict "rtl/ of $later could not be read"
+else
+  cp -R rtl "$work/gate"
+fi
 
 # ----------------------------------------------------------------------------
 # Elaboration and proof of each build
@@ -83,7 +102,11 @@ for build in "${builds[@]}"; do
   fi
   cmp -s "$work/$build/gold.variants" "$work/$build/gate.variants" ||
     no_verdict "the parameter sets of $module differ between $rev and the working tree"
-  miter_prove "$work/$build" gold gate "$module"
+  if [ "$method" = matched ]; then
+    miter_prove_matched "$work/$build" gold gate "$module"
+  else
+    miter_prove "$work/$build" gold gate "$module"
+  fi
 
   case $miter_verdict in
     equal)
