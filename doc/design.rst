@@ -389,8 +389,11 @@ sign-sign rule, because a count below the level reaches it only with a vote
 in its own direction. After the level is lowered, a count gathered at the
 old level can stand past the new one (up to six at HYSTERESIS 7), and the
 rule keeps such a lane from stepping on a decision with no vote or a vote
-against it. The votes are therefore kept over every TRACK change but a clear
-ENABLE.
+against it. The same decision cuts the count to the level less one, with its
+sign kept, because a count of minus six kept whole after HYSTERESIS went
+from 7 to 2 would need eight votes up before the setting could follow a
+drift upward. The votes are therefore kept over every TRACK change but a clear
+ENABLE, and only their excess over a lowered level is dropped.
 
 The tracker registers HYSTERESIS, D_MARGIN, D_FLOOR and RANGE twice on entry
 and compares the two copies of the last three, so the change strobe

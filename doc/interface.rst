@@ -533,9 +533,10 @@ four fields. A vote is the sign of the difference of two error sums and
 stays a valid estimate of the direction of the centre under any level,
 probe distance or limit. A setting steps only when a vote in the direction
 of the step brings its count to HYSTERESIS. A count left at or past a
-lowered level therefore moves the setting at the next vote in its own
-direction, and a vote against it counts down as usual. The swap baselines
-and a verify still due are kept too.
+lowered level is cut to the new level less one, with its sign kept, at the
+next decision of its parameter, so it moves the setting at the next vote in
+its own direction and a vote against it counts down from there. The swap
+baselines and a verify still due are kept too.
 
 A change of D_MARGIN, D_FLOOR or RANGE also acts on the steps not yet
 written, because the probe points, the limit test and the clamp window of a
@@ -560,7 +561,8 @@ ENABLE      Cleared: the tracker takes no further refresh gap. A gap in use
             cancelled, and the votes, references and baselines of every lane
             are cleared. Set again: the tracker resumes from the next refresh
             gap as it does after training.
-HYSTERESIS  The votes are kept and counted toward the new level. Steps not
+HYSTERESIS  The votes are kept and counted toward the new level, a count
+            past a lowered level being cut to that level less one. Steps not
             yet written are kept.
 D_MARGIN    The probe distance D is sized anew. The references that one-sided
             probes are compared with were summed at the old D, and are

@@ -624,9 +624,10 @@ module pk_dft_lane #(
 
   // Both accumulators step every clock into registers, and decide_lo_q
   // picks the result. The accumulator select and its adder so stay off the
-  // step targets and the shadow values. A step needs a vote in its own
-  // direction, because an accumulator filled at a higher HYSTERESIS can
-  // stand past a lowered level.
+  // step targets and the shadow values. An accumulator filled at a higher
+  // HYSTERESIS can stand past a lowered level, so a step needs a vote in its
+  // own direction, and a count left past the level is cut to the level less
+  // one with its sign kept.
   function automatic [ACC_W+1:0] acc_step;
     input [ACC_W-1:0] acc;
     input up;
@@ -638,7 +639,8 @@ module pk_dft_lane #(
       acc_step = {
         up && !next[ACC_W-1] && (next >= needed),
         down && next[ACC_W-1] && ((ACC_ZERO - next) >= needed),
-        next
+        (!next[ACC_W-1] && (next >= needed)) ? needed - 4'd1 :
+        (next[ACC_W-1] && ((ACC_ZERO - next) >= needed)) ? ACC_ZERO - needed + 4'd1 : next
       };
     end
   endfunction
