@@ -1767,8 +1767,8 @@ int test_monitor_saturate(const TestArgs& args) {
     // CRC failure is known only at the end of its burst, so the CRC counters
     // may cut at another burst than the illegal-pair counters, but each kind
     // keeps its distance from the write.
-    using Events  = std::function<uint32_t(const BurstEvents&)>;
-    auto cuts_of  = [&](const Events& events, uint32_t value) {
+    using Events = std::function<uint32_t(const BurstEvents&)>;
+    auto cuts_of = [&](const Events& events, uint32_t value) {
       std::vector<int> cuts;
       uint32_t         suffix = 0;
       for (int n = static_cast<int>(bursts.size()); n >= 0; --n) {
