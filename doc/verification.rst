@@ -1362,20 +1362,24 @@ runs of DV_LONG and COV_LONG start first, and within the mutant lane the rows
 of MUTANT_FIRST do.
 
 The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
-.ci/run``), and aims at 30 minutes on eight. The processor time of the
-light targets, each measured on its own on a loaded machine, is listed in
-the table below, and that of the coverage target in section 6.3.
+.ci/run``), and aims at 30 minutes on eight. The table below gives each
+target of one clean-clone run on eight cores with an empty HOME.
 
 ==========================  ====================  ====================
 Target                      Processor time        Wall time
 ==========================  ====================  ====================
-``make lint``               52 s                  285 s
-``make elab``               5 s                   25 s
-``make formal``             138 s                 109 s (2 jobs)
+``make lint``               88 s                  98 s
+``make elab``               6 s                   7 s
+``make test``               3,461 s               1,229 s
+``make coverage``           2,037 s               1,055 s
+``make mutants``            4,159 s               1,372 s
+``make formal``             149 s                 67 s
+All targets                 9,900 s               1,372 s
 ==========================  ====================  ====================
 
-The longest proofs were ``pk_upd_store.prove`` at 65 seconds and
-``pk_aln_gate.prove`` at 16, well inside their 300-second limit.
+Two cores need at least 4,950 seconds for that work, which is over the
+75-minute limit, and no run on two cores was made. The mutant rows are the
+largest share, and their equivalence proofs the largest part of it.
 
 The summary gives each target's verdict, its wall time and its processor time,
 which is the user and system time of every process that the target waited for.
