@@ -26,3 +26,4 @@ rtl/pk_seq_cmd.v
 rtl/pk_seq_hand.v
 dv/formal/pk_seq_gap_rules.sv
 dv/formal/pk_seq_gap_prop.sv
+dv/formal/pk_seq_unit.svh

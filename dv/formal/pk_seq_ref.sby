@@ -30,3 +30,4 @@ rtl/pk_seq.v
 rtl/pk_seq_cmd.v
 rtl/pk_seq_hand.v
 dv/formal/pk_seq_ref_prop.sv
+dv/formal/pk_seq_unit.svh
