@@ -447,16 +447,15 @@ void tracking_windows(Run& r, const char* test, int count) {
   }
 }
 
-int run_case(const TestArgs& args, const RefCase& rc, const char* test) {
-  Run         r(args, rc);
-  Harness&    h    = r.h;
-  Controller& ctrl = h.ctrl();
-  SliceTiming& t   = h.timing();
-  t.trefi          = rc.trefi;
-  t.trfc           = rc.trfc;
-  t.cmd_delay      = rc.cmd_delay;
-  t.rl             = rc.rl;
-  t.wl             = rc.wl;
+void setup_case(Run& r, const RefCase& rc) {
+  Harness&     h    = r.h;
+  Controller&  ctrl = h.ctrl();
+  SliceTiming& t    = h.timing();
+  t.trefi           = rc.trefi;
+  t.trfc            = rc.trfc;
+  t.cmd_delay       = rc.cmd_delay;
+  t.rl              = rc.rl;
+  t.wl              = rc.wl;
 
   // The DRAM's own limit of 2 x tREFI cannot hold across a hand-back when the
   // specification lets the spacing there reach tRFC + ACK_LATENCY + 4, so the
@@ -469,11 +468,6 @@ int run_case(const TestArgs& args, const RefCase& rc, const char* test) {
   ctrl.config().refresh_first = true;
   r.check.set_ack_latency(rc.ack_latency);
 
-  h.note("%s: tREFI %d, tRFC %d, ACK_LATENCY %d, CMD_DELAY %d, hand-back bounds %d (init) and %d "
-         "(windows)",
-         test, rc.trefi, rc.trfc, rc.ack_latency, rc.cmd_delay, r.check.handback_bound(4),
-         handback);
-
   h.reset();
   h.program_timing();
   h.disable_tracking();
@@ -481,6 +475,18 @@ int run_case(const TestArgs& args, const RefCase& rc, const char* test) {
   ctrl.config().resp_timeout = response;
   h.apb().wr(PK_REG_PHYUPD, PK_PHYUPD(response, 64, rc.ack_latency));
   h.apb().wr(PK_REG_PHYUPD_TIME, PK_PHYUPD_TIME(16, 16));
+}
+
+int run_case(const TestArgs& args, const RefCase& rc, const char* test) {
+  Run         r(args, rc);
+  Harness&    h    = r.h;
+  Controller& ctrl = h.ctrl();
+  setup_case(r, rc);
+  const int handback = r.check.handback_bound(rc.ack_latency + 4);
+  h.note("%s: tREFI %d, tRFC %d, ACK_LATENCY %d, CMD_DELAY %d, hand-back bounds %d (init) and %d "
+         "(windows)",
+         test, rc.trefi, rc.trfc, rc.ack_latency, rc.cmd_delay, r.check.handback_bound(4),
+         handback);
   h.apb().wr(PK_REG_IRQ_ENABLE, 0x7FFu);
 
   // Bring-up
@@ -591,33 +597,6 @@ const RefCase kPhaseCases[] = {
 };
 
 constexpr RefCase kInitPhaseCase = {8, 4, 4, 4, 8, 2, true, false, false, 8};  // tRFC + 4
-
-void setup_case(Run& r, const RefCase& rc) {
-  Harness&     h    = r.h;
-  Controller&  ctrl = h.ctrl();
-  SliceTiming& t    = h.timing();
-  t.trefi           = rc.trefi;
-  t.trfc            = rc.trfc;
-  t.cmd_delay       = rc.cmd_delay;
-  t.rl              = rc.rl;
-  t.wl              = rc.wl;
-
-  const int handback = r.check.handback_bound(rc.ack_latency + 4);
-  if (handback > 2 * rc.trefi) h.dram().set_refresh_limit(handback);
-
-  ctrl.config().release       = rc.ack_latency;
-  ctrl.config().ack_latency   = rc.ack_latency;
-  ctrl.config().refresh_first = true;
-  r.check.set_ack_latency(rc.ack_latency);
-
-  h.reset();
-  h.program_timing();
-  h.disable_tracking();
-  const int response = std::max(256, 2 * std::max(rc.trefi, rc.trfc) + 64);
-  ctrl.config().resp_timeout = response;
-  h.apb().wr(PK_REG_PHYUPD, PK_PHYUPD(response, 64, rc.ack_latency));
-  h.apb().wr(PK_REG_PHYUPD_TIME, PK_PHYUPD_TIME(16, 16));
-}
 
 int test_ref_phase(const TestArgs& args) {
   const char* test = "ref_phase";
