@@ -101,6 +101,7 @@ module pk_aln (
       .seq_iss_valid(seq_iss_valid),
       .seq_iss_op   (seq_iss_op),
       .cfg_cmd_delay(cfg_cmd_delay),
+      .cfg_rl       (cfg_rl),
       .cfg_wl       (cfg_wl),
       .rd_pending   (rd_pending),
       .wcrc_pending (wcrc_pending),

@@ -8,6 +8,7 @@ module pk_aln_busy (
     input  wire        seq_iss_valid,
     input  wire [ 2:0] seq_iss_op,
     input  wire [ 3:0] cfg_cmd_delay,
+    input  wire [ 4:0] cfg_rl,
     input  wire [ 3:0] cfg_wl,
     input  wire        rd_pending,
     input  wire        wcrc_pending,
@@ -18,6 +19,8 @@ module pk_aln_busy (
   `include "pk_defs.vh"
 
   localparam integer CD_W = 4;
+  localparam integer RL_W = 5;
+  localparam integer RD_W = 6;
   localparam integer TX_W = 5;
 
   // Write data reaches the pattern mux WL - 3 clocks after the DRAM port
@@ -25,6 +28,7 @@ module pk_aln_busy (
   localparam [TX_W-1:0] TX_LEAD = 5'd3;
 
   localparam [CD_W-1:0] CD_ONE = {{(CD_W - 1) {1'b0}}, 1'b1};
+  localparam [RD_W-1:0] RD_ONE = {{(RD_W - 1) {1'b0}}, 1'b1};
   localparam [TX_W-1:0] TX_ONE = {{(TX_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
@@ -38,27 +42,33 @@ module pk_aln_busy (
   // Count-down of the latest end
   // ==========================================================================
   // One counter per kind holds the clocks left until the youngest command
-  // ends, since a later command never ends sooner. Reads and write CRCs
-  // count only to the DRAM port, where the gate line's own tails take over.
-  reg [CD_W-1:0] rd_left_q;
+  // ends, since a later command never ends sooner. Write CRCs count only to
+  // the DRAM port, where the gate line's own tail takes over.
+  reg [RD_W-1:0] rd_left_q;
   reg [CD_W-1:0] wr_left_q;
   reg [TX_W-1:0] tx_left_q;
 
-  wire [CD_W-1:0] rd_left_dec = (rd_left_q == {CD_W{1'b0}}) ? rd_left_q : rd_left_q - CD_ONE;
+  wire [RD_W-1:0] rd_left_dec = (rd_left_q == {RD_W{1'b0}}) ? rd_left_q : rd_left_q - RD_ONE;
   wire [CD_W-1:0] wr_left_dec = (wr_left_q == {CD_W{1'b0}}) ? wr_left_q : wr_left_q - CD_ONE;
   wire [TX_W-1:0] tx_left_dec = (tx_left_q == {TX_W{1'b0}}) ? tx_left_q : tx_left_q - TX_ONE;
+
+  // A read counts to the interval after its pin interval, which a lane with
+  // late skew still samples. An untrained gate frames the burst well before
+  // that, and the AFE codes must hold until it has passed the pins.
+  wire [RD_W-1:0] rd_span = {{(RD_W - CD_W) {1'b0}}, cfg_cmd_delay} +
+                            {{(RD_W - RL_W) {1'b0}}, cfg_rl} + RD_ONE;
 
   wire [TX_W-1:0] tx_sum = {1'b0, cfg_cmd_delay} + {1'b0, cfg_wl};
   wire [TX_W-1:0] tx_span = (tx_sum > TX_LEAD) ? tx_sum - TX_LEAD : {TX_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_left_q <= {CD_W{1'b0}};
+      rd_left_q <= {RD_W{1'b0}};
       wr_left_q <= {CD_W{1'b0}};
       tx_left_q <= {TX_W{1'b0}};
     end else begin
-      if (iss_rd && (cfg_cmd_delay > rd_left_dec)) begin
-        rd_left_q <= cfg_cmd_delay;
+      if (iss_rd && (rd_span > rd_left_dec)) begin
+        rd_left_q <= rd_span;
       end else begin
         rd_left_q <= rd_left_dec;
       end
@@ -80,7 +90,7 @@ module pk_aln_busy (
   // ==========================================================================
   // Lane busy bits
   // ==========================================================================
-  wire rx_busy = (rd_left_q != {CD_W{1'b0}}) || rd_pending;
+  wire rx_busy = (rd_left_q != {RD_W{1'b0}}) || rd_pending;
   wire edc_busy = (wr_left_q != {CD_W{1'b0}}) || wcrc_pending;
   wire tx_busy = (tx_left_q != {TX_W{1'b0}}) || tx_active;
 

@@ -13,6 +13,8 @@ module pk_aln_chk (
     input logic [2:0]    seq_iss_op,
     input logic          dram_cmd_valid,
     input logic [2:0]    dram_cmd_op,
+    input logic [3:0]    cfg_cmd_delay,
+    input logic [4:0]    cfg_rl,
     input logic [125:0]  upd_rx_pos,
     input logic [63:0]   upd_tx_dly,
     input logic [5:0]    upd_gate,
@@ -34,7 +36,7 @@ module pk_aln_chk (
     input logic [91:0]   err_q,
     input logic          rd_pending,
     input logic          wcrc_pending,
-    input logic [3:0]    rd_left_q,
+    input logic [5:0]    rd_left_q,
     input logic [3:0]    wr_left_q,
     input logic [4:0]    tx_left_q
 );
@@ -78,15 +80,45 @@ module pk_aln_chk (
   assign frame_wcrc = aln_rx_valid && (aln_rx_tag == PK_TAG_WCRC || aln_tag_err);
 
   // ==========================================================================
+  // Reads issued and not yet at the port or past the pins
+  // ==========================================================================
+  // Each counter holds the clocks left for the youngest read, loaded in its
+  // issue clock. The pin end is the clock after its pin interval.
+  logic [4:0] rd_to_port;
+  logic [6:0] rd_to_pins;
+  logic [4:0] rd_to_port_dec;
+  logic [6:0] rd_to_pins_dec;
+  logic [6:0] rd_pins_span;
+
+  assign rd_to_port_dec = (rd_to_port == '0) ? '0 : rd_to_port - 5'd1;
+  assign rd_to_pins_dec = (rd_to_pins == '0) ? '0 : rd_to_pins - 7'd1;
+  assign rd_pins_span   = 7'(cfg_cmd_delay) + 7'(cfg_rl) + 7'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_to_port <= '0;
+      rd_to_pins <= '0;
+    end else if (iss_rd) begin
+      rd_to_port <= (5'(cfg_cmd_delay) > rd_to_port_dec) ? 5'(cfg_cmd_delay) : rd_to_port_dec;
+      rd_to_pins <= (rd_pins_span > rd_to_pins_dec) ? rd_pins_span : rd_to_pins_dec;
+    end else begin
+      rd_to_port <= rd_to_port_dec;
+      rd_to_pins <= rd_to_pins_dec;
+    end
+  end
+
+  // ==========================================================================
   // Bursts in flight by kind
   // ==========================================================================
   logic rd_busy;
+  logic rd_unframed;
   logic wr_busy;
   logic tx_busy;
 
-  assign rd_busy = rd_left_q != '0 || rd_pending;
-  assign wr_busy = wr_left_q != '0 || wcrc_pending;
-  assign tx_busy = tx_left_q != '0 || tx_active;
+  assign rd_busy     = rd_left_q != '0 || rd_pending;
+  assign rd_unframed = rd_to_port != '0 || rd_pending;
+  assign wr_busy     = wr_left_q != '0 || wcrc_pending;
+  assign tx_busy     = tx_left_q != '0 || tx_active;
 
   // ==========================================================================
   // Per-lane conditions
@@ -163,10 +195,10 @@ module pk_aln_chk (
     a_pos_idle: assert property ($changed(upd_rx_pos[l*PW+:PW]) |-> !$past(rd_busy || wr_busy));
   end
 
-  // The gate changes only with no read or write CRC in flight
+  // The gate changes only with no read or write CRC still to be framed
   a_gate_idle: assert property (
       disable iff (!rst_n || gate_rule_off)
-      $changed(upd_gate) |-> !$past(rd_busy || wr_busy)
+      $changed(upd_gate) |-> !$past(rd_unframed || wr_busy)
   );
 
   // The error flag marks a read frame only
@@ -185,6 +217,10 @@ module pk_aln_chk (
   // Held while a burst of the kind is in flight
   a_rx_busy: assert property (rd_busy |-> (&aln_busy));
 
+  // A read holds every lane up to the clock after its pin interval,
+  // whatever the gate
+  a_rd_pins_busy: assert property (rd_to_pins != '0 |-> (&aln_busy));
+
   a_edc_busy: assert property (wr_busy |-> (&aln_busy[RXL-1:DQL]));
 
   a_tx_busy: assert property (tx_busy |-> (&aln_busy[DQL-1:0]));
@@ -193,7 +229,7 @@ module pk_aln_chk (
   // Gate line bookkeeping
   // ==========================================================================
   // A port command was issued no more than the command delay before
-  a_port_rd_issued: assert property (port_rd |-> rd_left_q != '0);
+  a_port_rd_issued: assert property (port_rd |-> rd_to_port != '0);
 
   a_port_wr_issued: assert property (port_wr |-> wr_left_q != '0);
 
@@ -233,6 +269,8 @@ bind pk_aln pk_aln_chk u_pk_aln_chk (
     .seq_iss_op    (seq_iss_op),
     .dram_cmd_valid(dram_cmd_valid),
     .dram_cmd_op   (dram_cmd_op),
+    .cfg_cmd_delay (cfg_cmd_delay),
+    .cfg_rl        (cfg_rl),
     .upd_rx_pos    (upd_rx_pos),
     .upd_tx_dly    (upd_tx_dly),
     .upd_gate      (upd_gate),

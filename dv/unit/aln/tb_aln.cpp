@@ -195,6 +195,7 @@ class Bench {
   int bumps() const { return bumps_; }
   int frames_seen() const { return frames_seen_; }
   int bursts_checked() const { return bursts_checked_; }
+  uint64_t pin_clocks() const { return pin_clocks_; }
 
   // --------------------------------------------------------------------------
   // One clock
@@ -324,8 +325,13 @@ class Bench {
     port_q_[c] = op;
 
     // Busy is registered, so it rises in the clock after the issue clock.
+    // A read holds its lanes up to the clock after its pin interval at
+    // least, even where the gate frames it sooner.
     if (op == OP_RD || op == OP_RDTR) {
-      mark_busy(i + 1, c, all, 0);
+      const uint64_t pins = c + cfg_.rl + 1;
+      const uint64_t frame = c + std::max(cfg_.gate, 1);
+      if (pins > frame) pin_clocks_ += pins - frame;
+      mark_busy(i + 1, pins, all, 0);
     }
     if (op == OP_WR || op == OP_WRTR) {
       // The burst is on afe_tx_sym at c + WL - 1, its spill one clock later
@@ -586,6 +592,7 @@ class Bench {
   int bumps_ = 0;
   int frames_seen_ = 0;
   int bursts_checked_ = 0;
+  uint64_t pin_clocks_ = 0;
 };
 
 // ============================================================================
@@ -845,6 +852,27 @@ static void test_busy(Bench& b) {
   b.run_until_idle();
 }
 
+// Reads with the gate at RL or below, as before the gate step, so that the
+// pin interval rather than the frame ends the busy span
+static void test_busy_pins(Bench& b) {
+  for (int round = 0; round < 24; round++) {
+    b.run_until_idle();
+    Config cfg = random_config(b, false);
+    cfg.gate = b.rand_int(0, cfg.rl);
+    b.set_cfg(cfg);
+    b.run(2);
+    for (int i = 0; i < 80; i++) {
+      if (b.chance(0.3)) {
+        const int pick = b.rand_int(0, 3);
+        b.issue(pick == 0 ? OP_WRTR : (pick == 1 ? OP_RDTR : OP_RD));
+      }
+      b.step();
+    }
+  }
+  b.run_until_idle();
+  if (b.pin_clocks() < 1000) b.fail("too few clocks held past the frame by the pin interval");
+}
+
 // Reset in mid-traffic, then commands in the first clocks after it
 static void test_reset_mid(Bench& b) {
   for (int round = 0; round < 8; round++) {
@@ -880,7 +908,7 @@ int main(int argc, char** argv) {
       {"pos_range", test_pos_range},   {"gate_mix", test_gate_mix},
       {"tag_collision", test_tag_collision}, {"gate_inflight", test_gate_inflight},
       {"tx_delay", test_tx_delay},     {"busy", test_busy},
-      {"reset_mid", test_reset_mid},
+      {"busy_pins", test_busy_pins},   {"reset_mid", test_reset_mid},
   };
   auto entry = tests.find(test);
   if (entry == tests.end()) {
