@@ -235,12 +235,20 @@ below gives. No bit clears early and none is late.
 ==============  ==========  ============================================
 Command         Lanes       Last busy clock (port clock *c*)
 ==============  ==========  ============================================
-RD, RDTR        0 to 17     Frame clock (*c* + GATE)
+RD, RDTR        0 to 17     The later of the frame clock (*c* + GATE)
+                            and the clock after the pin interval (*c* +
+                            RL + 1)
 WR, WRTR        0 to 15     One clock after the last ``afe_tx_sym`` word
                             of the burst (*c* + WL, or *c* + WL + 1 when
                             any lane has a delay)
 WR              16, 17      WCRC frame clock
 ==============  ==========  ============================================
+
+A read loads its counter with CMD_DELAY + RL + 1 at the issue, and the gate
+line's read tail keeps the lanes busy until the frame, so the later of the
+two ends the span. The pin term decides only while the gate is below RL + 1,
+as it is before the gate step of training. Write CRCs count only to the DRAM port and
+then rely on the gate line's WCRC tail.
 
 
 3.2 Lane codec

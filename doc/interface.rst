@@ -375,8 +375,8 @@ acknowledge that falls before the swap ends the window without a swap, as a
 deadline does.
 
 A lane is busy from the clock in which a command that makes a burst on it
-(RD, RDTR, WR or WRTR) is issued until that burst has been framed or has left
-the pins. A controller command driven on the DFI in clock *t* is issued in
+(RD, RDTR, WR or WRTR) is issued until that burst has left the pins and, for
+a read or a write CRC, has been framed (section 8). A controller command driven on the DFI in clock *t* is issued in
 clock *t* + 1. A WR also keeps both EDC lanes busy until its returned CRC word
 has been compared. The swap is taken in the first clock after the grant in
 which no lane is busy and no burst command is issued. If there is no such
@@ -736,12 +736,22 @@ command on it up to the last busy clock given in the table below, where
 =============  ==========  ===================================================
 Command        Lanes       Last busy clock
 =============  ==========  ===================================================
-RD, RDTR       0 to 17     Frame clock of the burst, *c* + GATE
+RD, RDTR       0 to 17     The later of the frame clock of the burst, *c* +
+                           GATE, and *c* + RL + 1
 WR, WRTR       0 to 15     *c* + WL, or *c* + WL + 1 when any lane has a
                            symbol delay
 WR             16, 17      Frame clock of its write CRC, *c* + WL + WCRCL -
                            RL + GATE
 =============  ==========  ===================================================
+
+A read's burst is driven in the pin interval of clock *c* + RL (section 6.2),
+and a lane with late skew still samples it in the next interval, so the
+read's lanes stay busy up to clock *c* + RL + 1 whatever the gate holds. A
+trained gate is RL + 4 to RL + 6 by the read phase formula above, so the
+frame clock is then the later one. Only a gate below RL + 1, such as the
+reset value before the gate step of training, ends the span at *c* + RL + 1.
+A read therefore keeps its lanes busy for CMD_DELAY + max(GATE, RL + 1)
+clocks from the clock after its issue clock.
 
 A code changes in clock *t* only if its lane was not busy in clock *t* - 2.
 When a setting or probe changes while its lane is busy, the AFE code keeps
