@@ -945,7 +945,7 @@ hand_tail_lost       No REF after a job that ends before one       8      a_hand
 4.5 Simulation
 --------------
 
-The bound checkers ran with the unit testbenches of the alignment unit (9
+The bound checkers ran with the unit testbenches of the alignment unit (10
 tests), the codec (16 tests) and the update controller (14 tests) under
 Verilator and under the simulator, and every test passed. With a fault in a
 copy of the RTL, the simulator stopped on the checker's assertion
