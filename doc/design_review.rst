@@ -207,7 +207,9 @@ gives the outcome for each.
        probe, and the lane's AFE code falls back to live while the
        controller's burst is in flight.
      - Serious
-     - The settings store keeps a lane's AFE codes while the lane is busy.
+     - The settings store keeps a lane's AFE codes while the lane is busy,
+       and a read keeps its lanes busy until its burst has left the pins,
+       whatever the gate delay holds.
      - ``eye_scan_command``, ``cmd_in_training``
    * - R4
      - The tRFC and hand-back thresholds of the command path had no proof,
