@@ -10,7 +10,7 @@ DFT_ARGS   ?=
 
 DFT_BIN := $(DFT_BUILD)/trk_model
 
-.PHONY: dft-model dft-model-max
+.PHONY: dft-model dft-model-max dft-model-ends
 
 $(DFT_BIN): dv/unit/dft/trk_model.cpp
 	@mkdir -p $(DFT_BUILD)
@@ -26,3 +26,10 @@ dft-model: $(DFT_BIN)
 dft-model-max: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=200000 pairs=1 verify=1 skip=1 split=1 hold=2 \
 	  $(DFT_ARGS)
+
+# Thresholds that drift toward the DAC ends while TRACK changes as in
+# track_config_change. The run fails when a threshold whose centre lies
+# within D of an end strays more than three codes from it. DFT_ARGS=release=7
+# runs the range-end rules of release 1.0 for comparison.
+dft-model-ends: $(DFT_BIN)
+	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=300000 rail=1 episodes=1 ends=1 $(DFT_ARGS)

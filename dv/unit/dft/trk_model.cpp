@@ -133,8 +133,21 @@ struct Config {
   int     refresh = 1024;
   int     timing_drift = 10000;
   int     thr_drift    = 20000;
+  int     floor   = 2;   // D_FLOOR: closer to a range end the lane holds
+  int     rail    = 0;   // thresholds start near the DAC ends and drift toward them
+  int     episodes = 0;  // TRACK changed in episodes, as track_config_change does
+  int     release = 0;   // range-end rules of release 1.0, a mask of the three below
+  int     trace   = -1;  // lane whose threshold decisions are printed
+  int     ends    = 0;   // judge only the thresholds within D of a range end
   Pulse   pulse;
 };
+
+// Range-end rules of release 1.0: every pair fed the reference, a parameter
+// without one voted at its trained edge against PASS_TOL, and a clear ENABLE
+// or a D_MARGIN change cleared the references
+constexpr int kAllPairs = 1;
+constexpr int kEdgeVote = 2;
+constexpr int kClear    = 4;
 
 struct Lane {
   double centre[4];   // analytic centre, codes
@@ -144,17 +157,26 @@ struct Lane {
   int    shadow[4];
   int    lo[4], hi[4];  // trained edges
   int    acc[4];
+  int    ref[4];        // reference for one-sided votes
+  int    ref_d[4];      // probe distance it was summed at
+  bool   ref_ok[4];
   bool   tx = true;
 };
 
+// Code range of each parameter; phases never come near their ends here
+const int kMax[4] = {1 << 20, 127, 127, 1 << 20};
+
 struct Stats {
-  double worst[4] = {0, 0, 0, 0};
-  long   updates  = 0;
+  double worst[4]  = {0, 0, 0, 0};
+  long   updates   = 0;
+  double inward    = 0.0;  // summed offset toward mid-range, thresholds near an end
+  long   one_sided = 0;    // samples of those
+  double edge_worst = 0.0; // their largest error
 };
 
 class Model {
  public:
-  Model(const Config& config, uint64_t seed) : c_(config), rng_(seed) {}
+  Model(const Config& config, uint64_t seed) : c_(config), rng_(seed), margin_(config.margin) {}
 
   Stats run();
 
@@ -190,9 +212,14 @@ class Model {
 
   void train(Lane& l, int par);
   void probe(Lane& l, int par);
+  int  vote_pair(Lane& l, int par, int d);
+  int  vote_one_sided(Lane& l, int par, int d, int side);
 
   Config       c_;
   std::mt19937_64 rng_;
+  int          margin_ = 3;   // D_MARGIN in force
+  int64_t      now_    = 0;
+  int          lane_   = 0;
 };
 
 // Sweep of fifteen bursts per code, zero tolerance, centre of the longest
@@ -202,7 +229,7 @@ void Model::train(Lane& l, int par) {
   int best_lo = base, best_len = 0, start = -1;
   for (int code = base - 40; code <= base + 41; ++code) {
     bool pass = false;
-    if (code <= base + 40) {
+    if (code <= base + 40 && code >= 0 && code <= kMax[par]) {
       int errors = 0;
       for (int b = 0; b < 15; ++b) errors += burst(l, par, code);
       pass = errors == 0;
@@ -222,16 +249,85 @@ void Model::train(Lane& l, int par) {
   l.shadow[par] = l.live[par];
 }
 
-// One dither pair and its sign-sign vote. The lane's edge mode near a range
-// end is not modelled, because no centre here comes near one.
-void Model::probe(Lane& l, int par) {
-  int half = (l.hi[par] - l.lo[par]) / 2;
-  int d    = half + c_.margin;
-  if (d <= 0) return;
+// A pair votes toward the side with fewer errors. A pair off the centre by e
+// sums E(D+e) + E(D-e), which grows steeply with e, so only a pair that
+// casts no vote, taken near the centre, feeds the reference. Release 1.0
+// averaged every pair into it.
+int Model::vote_pair(Lane& l, int par, int d) {
   int plus  = sum(l, par, l.live[par] + d);
   int minus = sum(l, par, l.live[par] - d);
   int vote  = minus > plus + c_.dead ? 1 : plus > minus + c_.dead ? -1 : 0;
   if (c_.strong > 0 && std::abs(minus - plus) > c_.strong) vote *= 2;
+  int both = plus + minus;
+  if (vote == 0 || (c_.release & kAllPairs)) {
+    bool same = l.ref_ok[par] && l.ref_d[par] == d;
+    l.ref[par]    = same ? (l.ref[par] + both + 1) / 2 : both;
+    l.ref_d[par]  = d;
+    l.ref_ok[par] = true;
+  }
+  if (c_.trace == lane_ && par != kRx && par != kTx) {
+    std::printf("t=%lld par=%d pair live=%d centre=%.2f d=%d sums=%d,%d ref=%d vote=%d\n",
+                (long long)now_, par, l.live[par], l.centre[par], d, plus, minus, l.ref[par], vote);
+  }
+  return vote;
+}
+
+// Both points on the open side, side +1 when the plus side is closed. The
+// sum of eight bursts is compared with the reference, with twice the pair's
+// dead band. Release 1.0 probed the trained edge instead while it had no
+// reference and voted against PASS_TOL (0). The new rules keep the distance
+// of the reference and take the first sum after training as the reference.
+int Model::vote_one_sided(Lane& l, int par, int d, int side) {
+  int vote = 0;
+  int both = 0;
+  bool by_ref = l.ref_ok[par];
+  int  at     = 0;
+  if ((c_.release & kEdgeVote) && !by_ref) {
+    int half_lo = (l.hi[par] - l.lo[par]) / 2;
+    int half_hi = (l.hi[par] - l.lo[par]) - half_lo;
+    at          = side > 0 ? l.live[par] - half_lo : l.live[par] + half_hi;
+    int p1      = sum(l, par, at);
+    int p2      = sum(l, par, at);
+    both        = p1 + p2;
+    bool fail   = p1 > 0 && p2 > 0;
+    bool pass   = p1 == 0 && p2 == 0;
+    vote        = fail ? side : pass ? -side : 0;
+  } else {
+    int dist = by_ref ? l.ref_d[par] : d;
+    at       = l.live[par] - side * dist;
+    both     = sum(l, par, at) + sum(l, par, at);
+    if (!by_ref) {
+      l.ref[par]    = both;
+      l.ref_d[par]  = dist;
+      l.ref_ok[par] = true;
+    } else if (both > l.ref[par] + 2 * c_.dead) {
+      vote = side;
+    } else if (both + 2 * c_.dead < l.ref[par]) {
+      vote = -side;
+    }
+  }
+  if (c_.trace == lane_ && (par == kUp || par == kLo)) {
+    std::printf("t=%lld par=%d one-sided live=%d centre=%.2f at=%d sum=%d ref=%d%s vote=%d\n",
+                (long long)now_, par, l.live[par], l.centre[par], at, both, l.ref[par],
+                by_ref ? "" : " (none)", vote);
+  }
+  return vote;
+}
+
+// One probe and its sign-sign step. A side closer to its range end than D
+// is not probed, and closer than D_FLOOR the accumulator holds.
+void Model::probe(Lane& l, int par) {
+  int half = (l.hi[par] - l.lo[par]) / 2;
+  int d    = half + margin_;
+  if (d <= 0) return;
+  int room_hi = kMax[par] - l.live[par];
+  int room_lo = l.live[par];
+  bool clip_hi = room_hi < d;
+  bool clip_lo = room_lo < d;
+  if (room_hi < c_.floor || room_lo < c_.floor || (clip_hi && clip_lo)) return;
+  int vote = clip_hi ? vote_one_sided(l, par, d, 1)
+           : clip_lo ? vote_one_sided(l, par, d, -1)
+                     : vote_pair(l, par, d);
   l.acc[par] += vote;
   if (l.acc[par] >= c_.hyst) {
     l.shadow[par] = l.live[par] + 1;
@@ -253,11 +349,40 @@ Stats Model::run() {
     l.centre[kUp] = 88 + 20 * (2 * unit(rng_) - 1);
     l.centre[kLo] = 40 + 20 * (2 * unit(rng_) - 1);
     l.centre[kTx] = 512 + 64 * unit(rng_);
-    for (int p = 0; p < 4; ++p) l.live[p] = int(std::lround(l.centre[p]));
     for (int p = 0; p < 4; ++p) {
       l.drift[p]   = (rng_() & 1) ? 1 : -1;
       l.reverse[p] = (rng_() % 3 == 0) ? int64_t(rng_() % uint64_t(c_.clocks)) : -1;
-      l.acc[p]     = 0;
+    }
+
+    // Threshold centres stay within codes 12 to 115, as in the testbench's
+    // drift plan, turning back at a reversal. With rail set, both
+    // thresholds end there, at the ends.
+    double codes = double(c_.clocks) / c_.thr_drift;
+    for (int p : {kUp, kLo}) {
+      int    toward = p == kUp ? 1 : -1;
+      auto   inside = [&](int dir) {
+        double turn = l.reverse[p] < 0 ? codes : double(l.reverse[p]) / c_.thr_drift;
+        double peak = l.centre[p] + dir * turn;
+        double end  = peak - dir * (codes - turn);
+        return std::min(peak, end) >= 12.0 && std::max(peak, end) <= 115.0;
+      };
+      if (!inside(l.drift[p])) l.drift[p] = -l.drift[p];
+      if (!inside(l.drift[p])) {
+        l.reverse[p] = -1;
+        if (!inside(l.drift[p])) l.drift[p] = -l.drift[p];
+      }
+      if (c_.rail) {
+        l.centre[p]  = (p == kUp ? 115.0 : 12.0) - toward * (codes + 4 * unit(rng_));
+        l.drift[p]   = toward;
+        l.reverse[p] = -1;
+      }
+    }
+    for (int p = 0; p < 4; ++p) l.live[p] = int(std::lround(l.centre[p]));
+    for (int p = 0; p < 4; ++p) {
+      l.acc[p]    = 0;
+      l.ref[p]    = 0;
+      l.ref_d[p]  = 0;
+      l.ref_ok[p] = false;
       train(l, p);
     }
   }
@@ -270,7 +395,49 @@ Stats Model::run() {
   bool    second    = false;
   int     rx_gaps   = 0;
   int64_t next_gap  = c_.refresh;
+  // TRACK changes as track_config_change makes them: rounds of six episodes
+  // in a shuffled order, each change a few gaps after the last. Only ENABLE
+  // and D_MARGIN act on the model, the other four episodes take their time.
+  // Each entry is a gap number and the margin from it, 0 for ENABLE clear.
+  std::vector<std::pair<int64_t, int>> changes;
+  if (c_.episodes) {
+    int64_t gap   = 16;
+    auto    ahead = [&](int low, int high) {
+      gap += low + int64_t(rng_() % uint64_t(high - low + 1));
+      return gap;
+    };
+    int gaps = int(c_.clocks / c_.refresh);
+    while (gap + 24 < gaps) {
+      int order[6] = {0, 1, 2, 3, 4, 5};
+      std::shuffle(order, order + 6, rng_);
+      for (int kind : order) {
+        if (gap + 24 >= gaps) break;
+        switch (kind) {
+          case 0: ahead(3, 6); ahead(2, 3); ahead(2, 6); break;  // HYSTERESIS raised
+          case 1: ahead(3, 6); ahead(2, 6); ahead(2, 3); break;  // HYSTERESIS lowered
+          case 2: {                                              // D_MARGIN
+            int raised = c_.margin + 1 + int(rng_() & 1);
+            changes.emplace_back(ahead(3, 6), raised);
+            if (raised == c_.margin + 2 && (rng_() & 1))
+              changes.emplace_back(ahead(2, 5), c_.margin + 1);
+            changes.emplace_back(ahead(2, 5), c_.margin);
+            break;
+          }
+          case 3: ahead(3, 6); ahead(2, 5); break;               // D_FLOOR
+          case 4: ahead(3, 6); ahead(2, 5); ahead(2, 5); break;  // RANGE
+          default:                                               // ENABLE
+            changes.emplace_back(ahead(3, 6), 0);
+            changes.emplace_back(ahead(1, 2), -1);
+            break;
+        }
+      }
+    }
+  }
+  size_t  next_change = 0;
+  int64_t gap_number  = 0;
+  bool    enabled     = true;
   for (int64_t t = 1; t <= c_.clocks; ++t) {
+    now_ = t;
     // Drift, one code per period
     for (Lane& l : lanes) {
       for (int p = 0; p < 4; ++p) {
@@ -280,8 +447,38 @@ Stats Model::run() {
     }
 
     // Refresh gap, then the update window that swaps its steps in
-    if (t == next_gap) {
+    bool gap = t == next_gap;
+    if (gap) {
       next_gap += c_.refresh;
+
+      // A clear ENABLE drops the votes and the steps not yet swapped in.
+      // Release 1.0 also cleared the references there and at every
+      // D_MARGIN change.
+      ++gap_number;
+      while (next_change < changes.size() && changes[next_change].first == gap_number) {
+        int  to    = changes[next_change++].second;
+        bool clear = (c_.release & kClear) && to != -1;
+        if (to == 0) {
+          enabled = false;
+          pending = false;
+        } else if (to == -1) {
+          enabled = true;
+        } else {
+          margin_ = to;
+        }
+        for (Lane& l : lanes) {
+          for (int p = 0; p < 4; ++p) {
+            if (to == 0) {
+              l.acc[p]    = 0;
+              l.shadow[p] = l.live[p];
+            }
+            if (clear) l.ref_ok[p] = false;
+          }
+        }
+      }
+    }
+
+    if (gap && enabled) {
       bool swapped = pending;
       if (pending) {
         for (Lane& l : lanes)
@@ -300,6 +497,7 @@ Stats Model::run() {
       }
       if (probe_gap) {
         bool thr_first = order && c_.pairs == 1;
+        lane_ = 0;
         for (Lane& l : lanes) {
           if (write) {
             if (l.tx) probe(l, kTx);
@@ -317,6 +515,7 @@ Stats Model::run() {
           }
           if (post)
             for (int p = 0; p < 4; ++p) pending |= l.shadow[p] != l.live[p];
+          ++lane_;
         }
       }
 
@@ -342,6 +541,18 @@ Stats Model::run() {
           if (p == kTx && !l.tx) continue;
           double e = std::fabs(l.live[p] - l.centre[p]);
           if (t >= c_.settle) stats.worst[p] = std::max(stats.worst[p], e);
+
+          // Offset toward the middle of the range of a threshold whose
+          // centre lies within D of a range end
+          if (p != kUp && p != kLo) continue;
+          int  d       = (l.hi[p] - l.lo[p]) / 2 + margin_;
+          bool clip_hi = kMax[p] - l.centre[p] < d;
+          bool clip_lo = l.centre[p] < d;
+          if (clip_hi == clip_lo) continue;
+          double inward = clip_hi ? l.centre[p] - l.live[p] : l.live[p] - l.centre[p];
+          stats.inward += inward;
+          stats.one_sided++;
+          if (t >= c_.settle) stats.edge_worst = std::max(stats.edge_worst, e);
         }
       }
     }
@@ -375,6 +586,12 @@ int main(int argc, char** argv) {
     else if (key == "noise") c.pulse.noise = value;
     else if (key == "limit") c.limit = int(value);
     else if (key == "settle") c.settle = int64_t(value);
+    else if (key == "floor") c.floor = int(value);
+    else if (key == "rail") c.rail = int(value);
+    else if (key == "episodes") c.episodes = int(value);
+    else if (key == "release") c.release = int(value);
+    else if (key == "trace") c.trace = int(value);
+    else if (key == "ends") c.ends = int(value);
     else {
       std::fprintf(stderr, "trk_model: unknown option %s\n", key.c_str());
       return 2;
@@ -382,8 +599,11 @@ int main(int argc, char** argv) {
   }
 
   static const char* names[4] = {"read phase", "upper thr.", "lower thr.", "write phase"};
-  double worst[4] = {0, 0, 0, 0};
-  long   updates  = 0;
+  double worst[4]  = {0, 0, 0, 0};
+  long   updates   = 0;
+  double inward     = 0.0;
+  long   one_sided  = 0;
+  double edge_worst = 0.0;
   for (int seed = 1; seed <= c.seeds; ++seed) {
     Model model(c, uint64_t(seed));
     Stats s = model.run();
@@ -391,13 +611,20 @@ int main(int argc, char** argv) {
                 s.worst[1], s.worst[2], s.worst[3], s.updates);
     for (int p = 0; p < 4; ++p) worst[p] = std::max(worst[p], s.worst[p]);
     updates += s.updates;
+    inward += s.inward;
+    one_sided += s.one_sided;
+    edge_worst = std::max(edge_worst, s.edge_worst);
   }
-  bool pass = true;
+  if (one_sided > 0) {
+    std::printf("thresholds within D of a range end: %ld samples, mean offset toward mid-range "
+                "%.2f codes, largest error %.2f\n", one_sided, inward / one_sided, edge_worst);
+  }
+  bool pass = !c.ends || edge_worst <= c.limit;
   for (int p = 0; p < 4; ++p) {
     std::printf("%-12s largest error %.2f\n", names[p], worst[p]);
-    pass &= worst[p] <= c.limit;
+    pass &= c.ends || worst[p] <= c.limit;
   }
-  std::printf("%s: %d seeds, %ld updates, limit %d\n", pass ? "pass" : "fail", c.seeds, updates,
-              c.limit);
+  std::printf("%s: %d seeds, %ld updates, limit %d%s\n", pass ? "pass" : "fail", c.seeds, updates,
+              c.limit, c.ends ? " for the thresholds within D of a range end" : "");
   return pass ? 0 : 1;
 }
