@@ -324,17 +324,37 @@ of the edges.
 
 A side closer to its range end than D is not probed, because a symmetric clip
 would put both points inside the eye and vote nothing. Both probe points then
-go to the other side's D, and their sum is compared with a reference, the
-running average of the pair sums of that lane and parameter (each new sum
-weighs one half). More errors than the reference plus two moves the setting
-toward the rail, fewer than the reference less two moves it away. A
-parameter that has not yet had a pair probes the other side's trained eye
-edge instead and votes against PASS_TOL: both points failing moves the
-setting toward the rail, both passing moves it away, and a mixed result is
-no vote. Closer than D_FLOOR to either end, the accumulator
-holds and the limit flag is set. A step is posted at the end of the gap as
-live plus or minus one, and a step outside trained plus or minus RANGE or the
-code range is not posted and sets the clamp flag.
+go to the other side, and their sum of eight bursts is compared with a
+reference. More errors than the reference plus two move the setting toward
+the rail, and fewer than the reference less two move it away. Closer than
+D_FLOOR to either end, the accumulator holds and the limit flag is set. A
+step is posted at the end of the gap as live plus or minus one, and a step
+outside trained plus or minus RANGE or the code range is not posted and sets
+the clamp flag.
+
+The reference stands for the sum of a pair at the centre. It is the running
+average of the sums of the pairs of that lane and parameter that cast no vote
+(each new sum weighs one half), and it keeps the D at which they were summed,
+where the one-sided points are then placed. A pair off the centre by *e* sums
+the errors at D + *e* and D - *e*, which grow steeply with *e*, so a pair that
+votes is left out. On the testbench channel with D at 18, pairs of an upper
+threshold 3.6 codes below its centre summed 14 to 23 errors against about 4 at
+the centre, and an average that took them held the threshold there. The
+reference describes the eye and not the setting, so it is kept over a change
+of D_MARGIN, a clear TRACK.ENABLE and new edges. A retrain grant drops it,
+because the alarm behind a retrain may come from a changed eye. A parameter
+without a reference takes its first one-sided sum as the reference and casts
+no vote, and after a retrain that sum is taken at the trained setting.
+
+A vote at the trained eye edge against PASS_TOL cannot stand in for the
+reference. Four bursts at the trained edge mostly pass, and they fail as
+often as they pass only one to two codes further out, so such a vote held
+thresholds near a DAC end two to three codes toward the middle of the range. In the estimator model (``make -f dv/unit/dft/dft.mk dft-model-ends``)
+the thresholds whose centre lies within D of a DAC end sit 0.24 codes toward
+the middle of the range on average and at most 2.51 codes from the centre,
+against 0.90 and 4.73 codes when every pair feeds the reference, a reference
+is cleared by a TRACK change and a parameter without one votes at its
+trained edge.
 
 The edges come from the last training run of each step. For a lane and
 parameter whose step has not run since reset, the edges written to the EDGE
@@ -414,14 +434,14 @@ clamp window may mix both values. It otherwise runs to its end as usual, so
 it verifies a pending swap and the gap kinds keep their order. Held steps
 are dropped at the change, and steps that a gap ending in the clock of the
 change keeps for later are dropped in the clock after it. After a change of
-D_MARGIN the lanes also clear their references, which were summed at the
-old D, until the next tracked gap starts (``revote`` with the D_MARGIN
-flag). A change of RANGE moves no setting, because the clamp window is
-compared with the live value afresh at every probe.
+D_MARGIN the lanes take no reference until the next tracked gap starts
+(``revote`` with the D_MARGIN flag), because a pair in hand may have one
+point at each D. A change of RANGE moves no setting, because the clamp
+window is compared with the live value afresh at every probe.
 
 A clear TRACK.ENABLE acts as a retrain grant: the gap in hand ends as after
-a swap, a pending verify is cancelled, and every lane clears its votes,
-references and baselines until the next tracked gap.
+a swap, a pending verify is cancelled, and every lane clears its votes and
+baselines until the next tracked gap. The references are kept.
 
 3.5 Threshold calibration
 -------------------------

@@ -558,18 +558,18 @@ ENABLE      Cleared: the tracker takes no further refresh gap. A gap in use
             that is handed back after clock *a* + 2 writes no step into shadow
             and verifies nothing, so no lane is rolled back from clock *a* + 3
             on. Every step not yet written is dropped, a verify still due is
-            cancelled, and the votes, references and baselines of every lane
-            are cleared. Set again: the tracker resumes from the next refresh
-            gap as it does after training.
+            cancelled, and the votes and baselines of every lane are cleared.
+            The references of the one-sided probes are kept. Set again: the
+            tracker resumes from the next refresh gap.
 HYSTERESIS  The votes are kept and counted toward the new level, a count
             past a lowered level being cut to that level less one. Steps not
             yet written are kept.
-D_MARGIN    The probe distance D is sized anew. The references that one-sided
-            probes are compared with were summed at the old D, and are
-            cleared from clock *a* + 4 up to the first gap started in clock
-            *a* + 4 or later. Until a parameter has had a pair again, its
-            one-sided probes vote against PASS_TOL at the trained edge. The
-            votes are kept.
+D_MARGIN    The probe distance D of the pairs is sized anew. A reference that
+            one-sided probes are compared with keeps the D it was summed at,
+            and their points stay at that D until a pair at the new D that
+            casts no vote replaces it. No reference is taken from clock
+            *a* + 4 up to the first gap started in clock *a* + 4 or later.
+            The votes and references are kept.
 D_FLOOR     The limit flag is judged at the new floor from the next probe. The
             votes and references are kept.
 RANGE       No setting is moved by the change. A setting that lies outside its

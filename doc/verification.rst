@@ -677,8 +677,8 @@ a_retrain_post      Nothing is posted from a retrain grant up to the next
                     tracked gap
 a_retrain_drop      The first tracked gap after a retrain grant starts with
                     no step pending in the lanes
-a_retrain_forget    The lanes forget votes, references and baselines from a
-                    retrain grant up to the next tracked gap
+a_retrain_forget    The lanes forget votes and baselines from a retrain grant
+                    up to the next tracked gap
 a_retune_post       Nothing is posted from the clock after ``retune`` (a
                     change of D_MARGIN, D_FLOOR or RANGE) up to the next
                     tracked gap
@@ -692,9 +692,8 @@ a_disable_verify    A verify runs only for a swap made with TRACK.ENABLE set
                     after the last clear TRACK.ENABLE or retrain grant
 a_disable_drop      The first tracked gap after a clear TRACK.ENABLE starts
                     with no step pending, or drops it in its first clock
-a_disable_forget    The lanes forget votes, references and baselines from the
-                    clock after a clear TRACK.ENABLE up to the next tracked
-                    gap
+a_disable_forget    The lanes forget votes and baselines from the clock after
+                    a clear TRACK.ENABLE up to the next tracked gap
 ==================  ==========================================================
 
 The wrapper counts a lane's step as pending from the decide strobe until a

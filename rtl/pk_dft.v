@@ -117,10 +117,10 @@ module pk_dft (
   reg  [        3:0] floor_q;
   reg  [        7:0] range_q;
   reg  [        7:0] rb_margin_q;
-  reg  [        7:0] pass_tol_q;
   reg                retune_q;
   reg                resize_q;
   reg                ref_stale_q;
+  reg                relearn_q;
 
   wire [TRACK_W-1:0] track_lane = {hyst_q, d_margin_q, floor_q, range_q};
 
@@ -137,7 +137,6 @@ module pk_dft (
       floor_q     <= 4'd0;
       range_q     <= 8'd0;
       rb_margin_q <= 8'd0;
-      pass_tol_q  <= 8'd0;
       retune_q    <= 1'b0;
       resize_q    <= 1'b0;
     end else begin
@@ -147,7 +146,6 @@ module pk_dft (
       floor_q     <= track_in_q[11:8];
       range_q     <= track_in_q[7:0];
       rb_margin_q <= cfg_rb_margin;
-      pass_tol_q  <= cfg_pass_tol;
       retune_q    <= track_in_q[19:0] != track_lane[19:0];
       resize_q    <= track_in_q[19:12] != d_margin_q;
     end
@@ -252,9 +250,10 @@ module pk_dft (
       .post          (post)
   );
 
-  // References were summed at the old D after a D_MARGIN change, and are
-  // cleared with the sequencer's revote up to the next tracked gap
-  wire ref_clear = revote && ref_stale_q;
+  // A pair that straddles a D_MARGIN change has its points at two values
+  // of D, so no reference is taken from the change up to the next tracked
+  // gap. The references themselves keep the D that they were summed at.
+  wire ref_hold = revote && ref_stale_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,6 +264,23 @@ module pk_dft (
       ref_stale_q <= 1'b0;
     end
   end
+
+  // A retrain answers an alarm, so the eye may have changed under the
+  // references, and they are dropped from its grant up to the next tracked
+  // gap. A clear ENABLE keeps them, because they describe the eye and not
+  // the setting.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relearn_q <= 1'b0;
+    end else if (upd_retrain_go) begin
+      relearn_q <= 1'b1;
+    end else if (gap_clear) begin
+      relearn_q <= 1'b0;
+    end
+  end
+
+  // PASS_TOL judges the training sweeps only
+  wire           unused_pass_tol = ^cfg_pass_tol;
 
   // ==========================================================================
   // Lanes
@@ -318,7 +334,8 @@ module pk_dft (
           .restore       (restore),
           .drop          (drop),
           .forget        (forget),
-          .ref_clear     (ref_clear),
+          .relearn       (relearn_q),
+          .ref_hold      (ref_hold),
           .add_centre    (add_centre),
           .add_loop      (add_loop),
           .add_plus      (add_plus),
@@ -335,7 +352,6 @@ module pk_dft (
           .cfg_trk_floor (floor_q),
           .cfg_trk_range (range_q),
           .cfg_rb_margin (rb_margin_q),
-          .cfg_pass_tol  (pass_tol_q),
           .dead          (seq_lane_dead[l]),
           .live_rxph     (upd_live_rxph[PW*l+:PW]),
           .live_thu      (upd_live_thu[DW*l+:DW]),

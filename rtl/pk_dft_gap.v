@@ -324,9 +324,9 @@ module pk_dft_gap (
         swap_pend_q <= 1'b0;
       end
 
-      // The lanes' votes, references and baselines belong to the live
-      // values before a retrain, and are cleared from its grant up to the
-      // start of the next tracked gap. Disabled tracking keeps none of them.
+      // The lanes' votes and baselines belong to the live values before a
+      // retrain, and are cleared from its grant up to the start of the next
+      // tracked gap. Disabled tracking keeps neither.
       if (upd_retrain_go || !cfg_trk_en) begin
         forget_q <= 1'b1;
       end else if (gap_clear) begin

@@ -16,7 +16,8 @@ module pk_dft_lane #(
     input wire       restore,
     input wire       drop,
     input wire       forget,
-    input wire       ref_clear,
+    input wire       relearn,
+    input wire       ref_hold,
     input wire       add_centre,
     input wire       add_loop,
     input wire       add_plus,
@@ -35,7 +36,6 @@ module pk_dft_lane #(
     input wire [3:0] cfg_trk_floor,
     input wire [7:0] cfg_trk_range,
     input wire [7:0] cfg_rb_margin,
-    input wire [7:0] cfg_pass_tol,
 
     // Lane state
     input wire        dead,
@@ -203,16 +203,35 @@ module pk_dft_lane #(
   // the lower threshold and joins the pairs of the upper one.
   localparam integer REF_W = SUM_W + 1;
 
-  reg  [REF_W*PAR_N-1:0] ref_q;
-  reg  [      PAR_N-1:0] ref_ok_q;
+  reg [REF_W*PAR_N-1:0] ref_q;
+  reg [      PAR_N-1:0] ref_ok_q;
 
-  wire [            2:0] mode_s4;
-  wire [         VW-1:0] plus_s4;
-  wire [         VW-1:0] minus_s4;
-  wire                   up_ok_s5;
-  wire                   down_ok_s5;
-  wire [         VW-1:0] up_s5;
-  wire [         VW-1:0] down_s5;
+  // Probe distance D at which each reference was summed
+  reg [         VW-1:0] ref_d_rxph_q;
+  reg [   PK_DAC_W-1:0] ref_d_thu_q;
+  reg [   PK_DAC_W-1:0] ref_d_thl_q;
+  reg [  PK_TXPH_W-1:0] ref_d_txph_q;
+  reg [         VW-1:0] ref_d_sel;
+
+  always @(*) begin
+    case (sel_q)
+      PAR_THU:  ref_d_sel = {{(VW - PK_DAC_W) {1'b0}}, ref_d_thu_q};
+      PAR_THL:  ref_d_sel = {{(VW - PK_DAC_W) {1'b0}}, ref_d_thl_q};
+      PAR_TXPH: ref_d_sel = {{(VW - PK_TXPH_W) {1'b0}}, ref_d_txph_q};
+      default:  ref_d_sel = ref_d_rxph_q;
+    endcase
+  end
+
+  wire [   2:0] mode_s4;
+  wire [VW-1:0] plus_s4;
+  wire [VW-1:0] minus_s4;
+  wire [VW-1:0] dist_s4;
+  wire          by_ref_s4;
+  wire          same_s4;
+  wire          up_ok_s5;
+  wire          down_ok_s5;
+  wire [VW-1:0] up_s5;
+  wire [VW-1:0] down_s5;
 
   pk_dft_point #(
       .VW       (VW),
@@ -229,9 +248,13 @@ module pk_dft_lane #(
       .high_sel      (high_sel),
       .has_sel       (has_sel),
       .ref_ok        (ref_ok_q[sel_q]),
+      .ref_dist      (ref_d_sel),
       .mode_s4       (mode_s4),
       .plus_s4       (plus_s4),
       .minus_s4      (minus_s4),
+      .dist_s4       (dist_s4),
+      .by_ref_s4     (by_ref_s4),
+      .same_s4       (same_s4),
       .up_ok_s5      (up_ok_s5),
       .down_ok_s5    (down_ok_s5),
       .up_s5         (up_s5),
@@ -241,6 +264,9 @@ module pk_dft_lane #(
   wire [         2:0] lo_mode_s4;
   wire [PK_DAC_W-1:0] lo_plus_s4;
   wire [PK_DAC_W-1:0] lo_minus_s4;
+  wire [PK_DAC_W-1:0] lo_dist_s4;
+  wire                lo_by_ref_s4;
+  wire                lo_same_s4;
   wire                lo_up_ok_s5;
   wire                lo_down_ok_s5;
   wire [PK_DAC_W-1:0] lo_up_s5;
@@ -261,9 +287,13 @@ module pk_dft_lane #(
       .high_sel      (edge_lo_hi),
       .has_sel       (1'b1),
       .ref_ok        (ref_ok_q[PAR_THL]),
+      .ref_dist      (ref_d_thl_q),
       .mode_s4       (lo_mode_s4),
       .plus_s4       (lo_plus_s4),
       .minus_s4      (lo_minus_s4),
+      .dist_s4       (lo_dist_s4),
+      .by_ref_s4     (lo_by_ref_s4),
+      .same_s4       (lo_same_s4),
       .up_ok_s5      (lo_up_ok_s5),
       .down_ok_s5    (lo_down_ok_s5),
       .up_s5         (lo_up_s5),
@@ -276,6 +306,8 @@ module pk_dft_lane #(
   reg rolled_q;
   reg prb_on_q;
   reg by_ref_q;
+  reg same_q;
+  reg [VW-1:0] dist_q;
   reg part_q;
   reg [2:0] mode_q;
   reg [1:0] par_q;
@@ -291,6 +323,8 @@ module pk_dft_lane #(
   reg lo_on_q;
   reg [PK_DAC_W-1:0] lo_value_q;
   reg lo_by_ref_q;
+  reg lo_same_q;
+  reg [PK_DAC_W-1:0] lo_dist_q;
   reg lo_part_q;
   reg [2:0] lo_mode_q;
 
@@ -314,21 +348,29 @@ module pk_dft_lane #(
       joint_q     <= 1'b0;
       lo_value_q  <= {PK_DAC_W{1'b0}};
       lo_by_ref_q <= 1'b0;
+      lo_same_q   <= 1'b0;
+      lo_dist_q   <= {PK_DAC_W{1'b0}};
       lo_part_q   <= 1'b0;
       lo_mode_q   <= MODE_NONE;
       prb_value   <= {VW{1'b0}};
       by_ref_q    <= 1'b0;
+      same_q      <= 1'b0;
+      dist_q      <= {VW{1'b0}};
       part_q      <= 1'b0;
       mode_q      <= MODE_NONE;
       par_q       <= PAR_RXPH;
     end else if (set_plus) begin
       joint_q     <= joint_d;
       lo_value_q  <= lo_plus_s4;
-      lo_by_ref_q <= ref_ok_q[PAR_THL];
+      lo_by_ref_q <= lo_by_ref_s4;
+      lo_same_q   <= lo_same_s4;
+      lo_dist_q   <= lo_dist_s4;
       lo_part_q   <= joint_d && lo_part_d;
       lo_mode_q   <= lo_mode_s4;
       prb_value   <= plus_s4;
-      by_ref_q    <= ref_ok_q[sel_q];
+      by_ref_q    <= by_ref_s4;
+      same_q      <= same_s4;
+      dist_q      <= dist_s4;
       part_q      <= part_d;
       mode_q      <= mode_s4;
       par_q       <= sel_q;
@@ -527,14 +569,9 @@ module pk_dft_lane #(
 
   // Both votes are formed every clock from registers, so the decide strobe
   // stays off the adders: the probed parameter's vote is taken in the clock
-  // of decide and the lower threshold's one clock later.
-  wire             fail_plus = sum_plus_q > cfg_pass_tol;
-  wire             fail_minus = sum_minus_q > cfg_pass_tol;
-  wire             lo_fail_plus = lo_sum_plus_q > cfg_pass_tol;
-  wire             lo_fail_minus = lo_sum_minus_q > cfg_pass_tol;
-
-  // One-sided votes against the reference, with twice the pair's dead band
-  // because they weigh twice the bursts
+  // of decide and the lower threshold's one clock later. One-sided votes
+  // meet the reference with twice the pair's dead band, because they weigh
+  // twice the bursts, and a one-sided sum with no reference casts no vote.
   wire [REF_W-1:0] ref_sel = ref_q[REF_W*par_q+:REF_W];
   wire [REF_W-1:0] ref_lo = ref_q[REF_W*PAR_THL+:REF_W];
   wire [REF_W-1:0] both_sum = {1'b0, sum_plus_q} + {1'b0, sum_minus_q};
@@ -548,8 +585,6 @@ module pk_dft_lane #(
     input [SUM_W-1:0] minus;
     input [REF_W-1:0] both;
     input [REF_W-1:0] ref_sum;
-    input fail_p;
-    input fail_m;
     reg [SUM_W:0] plus_dead;
     reg [SUM_W:0] minus_dead;
     reg [REF_W:0] both_dead;
@@ -564,29 +599,18 @@ module pk_dft_lane #(
       more_than_ref = {1'b0, both} > ref_dead;
       less_than_ref = both_dead < {1'b0, ref_sum};
       case (mode)
-        MODE_PAIR: vote_of = {{1'b0, minus} > plus_dead, {1'b0, plus} > minus_dead};
+        MODE_PAIR:    vote_of = {{1'b0, minus} > plus_dead, {1'b0, plus} > minus_dead};
         // Errors at the lower side mean the eye has moved up
-        MODE_EDGE_LO:
-        vote_of = by_ref ? {more_than_ref, less_than_ref} : {fail_p && fail_m, !fail_p && !fail_m};
-        MODE_EDGE_HI:
-        vote_of = by_ref ? {less_than_ref, more_than_ref} : {!fail_p && !fail_m, fail_p && fail_m};
-        default: vote_of = 2'b00;
+        MODE_EDGE_LO: vote_of = by_ref ? {more_than_ref, less_than_ref} : 2'b00;
+        MODE_EDGE_HI: vote_of = by_ref ? {less_than_ref, more_than_ref} : 2'b00;
+        default:      vote_of = 2'b00;
       endcase
     end
   endfunction
 
-  wire [1:0] vote = vote_of(
-      mode_q, by_ref_q, sum_plus_q, sum_minus_q, both_sum, ref_sel, fail_plus, fail_minus
-  );
+  wire [1:0] vote = vote_of(mode_q, by_ref_q, sum_plus_q, sum_minus_q, both_sum, ref_sel);
   wire [1:0] lo_vote = vote_of(
-      lo_mode_q,
-      lo_by_ref_q,
-      lo_sum_plus_q,
-      lo_sum_minus_q,
-      lo_both_sum,
-      ref_lo,
-      lo_fail_plus,
-      lo_fail_minus
+      lo_mode_q, lo_by_ref_q, lo_sum_plus_q, lo_sum_minus_q, lo_both_sum, ref_lo
   );
 
   reg vote_up_q;
@@ -619,6 +643,9 @@ module pk_dft_lane #(
   wire [   VW-1:0] d_down = decide_lo_q ? {{(VW - PK_DAC_W) {1'b0}}, lo_down_q} : down_q;
   wire [REF_W-1:0] d_ref = ref_q[REF_W*d_par+:REF_W];
   wire [REF_W-1:0] d_both = decide_lo_q ? lo_both_sum : both_sum;
+  wire             d_by_ref = decide_lo_q ? lo_by_ref_q : by_ref_q;
+  wire             d_same = decide_lo_q ? lo_same_q : same_q;
+  wire [   VW-1:0] d_dist = decide_lo_q ? {{(VW - PK_DAC_W) {1'b0}}, lo_dist_q} : dist_q;
 
   wire [ACC_W-1:0] hyst = (cfg_trk_hyst == 3'd0) ? 4'd1 : {1'b0, cfg_trk_hyst};
 
@@ -647,14 +674,20 @@ module pk_dft_lane #(
 
   reg [ACC_W+1:0] hi_step_q;
   reg [ACC_W+1:0] lo_step_q;
+  reg             hi_voted_q;
+  reg             lo_voted_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hi_step_q <= {(ACC_W + 2) {1'b0}};
-      lo_step_q <= {(ACC_W + 2) {1'b0}};
+      hi_step_q  <= {(ACC_W + 2) {1'b0}};
+      lo_step_q  <= {(ACC_W + 2) {1'b0}};
+      hi_voted_q <= 1'b0;
+      lo_voted_q <= 1'b0;
     end else begin
-      hi_step_q <= acc_step(acc_q[ACC_W*par_q+:ACC_W], vote_up_q, vote_down_q, hyst);
-      lo_step_q <= acc_step(acc_q[ACC_W*PAR_THL+:ACC_W], lo_vote_up_q, lo_vote_down_q, hyst);
+      hi_step_q  <= acc_step(acc_q[ACC_W*par_q+:ACC_W], vote_up_q, vote_down_q, hyst);
+      lo_step_q  <= acc_step(acc_q[ACC_W*PAR_THL+:ACC_W], lo_vote_up_q, lo_vote_down_q, hyst);
+      hi_voted_q <= vote_up_q || vote_down_q;
+      lo_voted_q <= lo_vote_up_q || lo_vote_down_q;
     end
   end
 
@@ -673,20 +706,34 @@ module pk_dft_lane #(
   wire [VW-1:0] target = step_up ? d_up : d_down;
   wire at_limit = decision && d_part && (d_mode == MODE_LIMIT);
 
+  // A pair off the centre by e sums the errors at D + e and D - e, which
+  // grow steeply with e, so only a pair that casts no vote feeds the
+  // reference. A one-sided sum with no reference to meet becomes it, because
+  // references are only dropped at a retrain and the setting is then the
+  // trained one.
+  wire d_voted = decide_lo_q ? lo_voted_q : hi_voted_q;
+  wire quiet_pair = (d_mode == MODE_PAIR) && !d_voted;
+  wire first_side = ((d_mode == MODE_EDGE_LO) || (d_mode == MODE_EDGE_HI)) && !d_by_ref;
+  wire ref_load = take && !ref_hold && (quiet_pair || first_side);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q     <= {ACC_W * PAR_N{1'b0}};
-      ref_q     <= {REF_W * PAR_N{1'b0}};
-      ref_ok_q  <= {PAR_N{1'b0}};
-      pend_q    <= {PAR_N{1'b0}};
-      clamp_q   <= {PAR_N{1'b0}};
-      limit_q   <= {PAR_N{1'b0}};
-      sh_rxph   <= {VW{1'b0}};
-      sh_thu    <= {PK_DAC_W{1'b0}};
-      sh_thl    <= {PK_DAC_W{1'b0}};
-      sh_txph   <= {PK_TXPH_W{1'b0}};
-      clamp_evt <= 1'b0;
-      limit_evt <= 1'b0;
+      acc_q        <= {ACC_W * PAR_N{1'b0}};
+      ref_q        <= {REF_W * PAR_N{1'b0}};
+      ref_ok_q     <= {PAR_N{1'b0}};
+      ref_d_rxph_q <= {VW{1'b0}};
+      ref_d_thu_q  <= {PK_DAC_W{1'b0}};
+      ref_d_thl_q  <= {PK_DAC_W{1'b0}};
+      ref_d_txph_q <= {PK_TXPH_W{1'b0}};
+      pend_q       <= {PAR_N{1'b0}};
+      clamp_q      <= {PAR_N{1'b0}};
+      limit_q      <= {PAR_N{1'b0}};
+      sh_rxph      <= {VW{1'b0}};
+      sh_thu       <= {PK_DAC_W{1'b0}};
+      sh_thl       <= {PK_DAC_W{1'b0}};
+      sh_txph      <= {PK_TXPH_W{1'b0}};
+      clamp_evt    <= 1'b0;
+      limit_evt    <= 1'b0;
     end else begin
       clamp_evt <= take && clamped && !clamp_q[d_par];
       limit_evt <= at_limit && !limit_q[d_par];
@@ -701,12 +748,22 @@ module pk_dft_lane #(
         limit_q[d_par] <= d_mode == MODE_LIMIT;
       end
 
-      // Reference for one-sided votes, averaged over the pairs
-      if (forget || ref_clear) begin
+      // Reference for one-sided votes, averaged over the quiet pairs at the
+      // same D
+      if (relearn) begin
         ref_ok_q <= {PAR_N{1'b0}};
-      end else if (take && (d_mode == MODE_PAIR)) begin
-        ref_q[REF_W*d_par+:REF_W] <= ref_ok_q[d_par] ? ref_avg : d_both;
+      end else if (ref_load) begin
+        ref_q[REF_W*d_par+:REF_W] <= (quiet_pair && d_same) ? ref_avg : d_both;
         ref_ok_q[d_par]           <= 1'b1;
+      end
+
+      if (ref_load) begin
+        case (d_par)
+          PAR_THU:  ref_d_thu_q <= d_dist[PK_DAC_W-1:0];
+          PAR_THL:  ref_d_thl_q <= d_dist[PK_DAC_W-1:0];
+          PAR_TXPH: ref_d_txph_q <= d_dist[PK_TXPH_W-1:0];
+          default:  ref_d_rxph_q <= d_dist;
+        endcase
       end
 
       if (take && clamped) begin

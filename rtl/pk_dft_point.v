@@ -23,11 +23,15 @@ module pk_dft_point #(
     input wire [VW-1:0] high_sel,
     input wire          has_sel,
     input wire          ref_ok,
+    input wire [VW-1:0] ref_dist,
 
     // Probe points and step targets
     output reg [   2:0] mode_s4,
     output reg [VW-1:0] plus_s4,
     output reg [VW-1:0] minus_s4,
+    output reg [VW-1:0] dist_s4,
+    output reg          by_ref_s4,
+    output reg          same_s4,
     output reg          up_ok_s5,
     output reg          down_ok_s5,
     output reg [VW-1:0] up_s5,
@@ -131,7 +135,7 @@ module pk_dft_point #(
     end
   end
 
-  // Stage 2: room to the upper end, half widths, centre and D
+  // Stage 2: room to the upper end, centre and D
   // D reaches D_MARGIN past the trained edges, where the error counts are
   // steep in the offset, so the two sums weigh the centre and not the
   // rare errors deep inside the eye
@@ -141,8 +145,6 @@ module pk_dft_point #(
   reg           bad_s2;
   reg           has_s2;
   reg  [VW-1:0] room_hi_s2;
-  reg  [VW-1:0] half_lo_s2;
-  reg  [VW-1:0] half_hi_s2;
   reg  [VW-1:0] centre_s2;
   reg  [DW-1:0] dist_s2;
   reg           narrow_s2;
@@ -152,8 +154,6 @@ module pk_dft_point #(
       bad_s2     <= 1'b1;
       has_s2     <= 1'b0;
       room_hi_s2 <= {VW{1'b0}};
-      half_lo_s2 <= {VW{1'b0}};
-      half_hi_s2 <= {VW{1'b0}};
       centre_s2  <= {VW{1'b0}};
       dist_s2    <= {DW{1'b0}};
       narrow_s2  <= 1'b1;
@@ -161,8 +161,6 @@ module pk_dft_point #(
       bad_s2     <= width_s1[SW-1];
       has_s2     <= has_s1;
       room_hi_s2 <= room_hi_s1[SW-1] ? {VW{1'b0}} : room_hi_s1[VW-1:0];
-      half_lo_s2 <= half_lo_s1[VW-1:0];
-      half_hi_s2 <= width_s1[VW-1:0] - half_lo_s1[VW-1:0];
       centre_s2  <= low_s1 + half_lo_s1[VW-1:0];
       dist_s2    <= {{(DW - VW) {1'b0}}, half_lo_s1[VW-1:0]} + {{(DW - 8) {1'b0}}, cfg_trk_margin};
       narrow_s2  <= half_lo_s1 == {SW{1'b0}};
@@ -187,8 +185,8 @@ module pk_dft_point #(
   reg           clip_lo_s3;
   reg  [VW-1:0] plus_s3;
   reg  [VW-1:0] minus_s3;
-  reg  [SW-1:0] edge_lo_s3;
-  reg  [SW-1:0] edge_hi_s3;
+  reg  [SW-1:0] ref_plus_s3;
+  reg  [SW-1:0] ref_minus_s3;
   reg           bound_neg_s3;
   reg  [VW-1:0] bound_lo_s3;
   reg  [DW-1:0] bound_hi_s3;
@@ -201,8 +199,8 @@ module pk_dft_point #(
       clip_lo_s3   <= 1'b0;
       plus_s3      <= {VW{1'b0}};
       minus_s3     <= {VW{1'b0}};
-      edge_lo_s3   <= {SW{1'b0}};
-      edge_hi_s3   <= {SW{1'b0}};
+      ref_plus_s3  <= {SW{1'b0}};
+      ref_minus_s3 <= {SW{1'b0}};
       bound_neg_s3 <= 1'b0;
       bound_lo_s3  <= {VW{1'b0}};
       bound_hi_s3  <= {DW{1'b0}};
@@ -213,8 +211,8 @@ module pk_dft_point #(
       clip_lo_s3   <= value_d < dist_s2;
       plus_s3      <= value_s1 + dist_v;
       minus_s3     <= value_s1 - dist_v;
-      edge_lo_s3   <= {1'b0, value_s1} - {1'b0, half_lo_s2};
-      edge_hi_s3   <= {1'b0, value_s1} + {1'b0, half_hi_s2};
+      ref_plus_s3  <= {1'b0, value_s1} + {1'b0, ref_dist};
+      ref_minus_s3 <= {1'b0, value_s1} - {1'b0, ref_dist};
       bound_neg_s3 <= range_d > centre_d;
       bound_lo_s3  <= centre_s2 - range_d[VW-1:0];
       bound_hi_s3  <= centre_d + range_d;
@@ -224,35 +222,37 @@ module pk_dft_point #(
   // Stage 4: probe mode and the two probe values
   // A side nearer to its range end than D is not probed, because a
   // symmetric clip would put both points inside the eye and vote nothing.
-  // Both points then go to the other side's D, and their sum is compared
-  // with the sum that the last pairs of this parameter left at their
-  // centre. A parameter with no pair yet probes the other side's trained
-  // edge and votes against PASS_TOL.
-  wire [VW-1:0] edge_lo_v = edge_lo_s3[SW-1] ? {VW{1'b0}} : edge_lo_s3[VW-1:0];
-  wire [VW-1:0] edge_hi_v = (edge_hi_s3 > {1'b0, max_s3}) ? max_s3 : edge_hi_s3[VW-1:0];
-  wire [VW-1:0] far_lo_v = ref_ok ? minus_s3 : edge_lo_v;
-  wire [VW-1:0] far_hi_v = ref_ok ? plus_s3 : edge_hi_v;
+  // Both points then go to the other side, at the distance at which the
+  // reference of this parameter was summed, and their sum is compared with
+  // it. With no reference, or one whose distance does not fit that side,
+  // both points go to the other side's D and the sum becomes the reference.
+  wire          ref_lo_fit = ref_ok && !ref_minus_s3[SW-1];
+  wire          ref_hi_fit = ref_ok && (ref_plus_s3 <= {1'b0, max_s3});
   wire [DW-1:0] max_d = {{(DW - VW) {1'b0}}, max_s3};
 
   reg  [   2:0] mode_d;
   reg  [VW-1:0] plus_d;
   reg  [VW-1:0] minus_d;
+  reg           by_ref_d;
 
   always @(*) begin
-    plus_d  = plus_s3;
-    minus_d = minus_s3;
+    plus_d   = plus_s3;
+    minus_d  = minus_s3;
+    by_ref_d = 1'b0;
     if (!ok_s3) begin
       mode_d = MODE_NONE;
     end else if (near_s3 || (clip_hi_s3 && clip_lo_s3)) begin
       mode_d = MODE_LIMIT;
     end else if (clip_hi_s3) begin
-      mode_d  = MODE_EDGE_LO;
-      plus_d  = far_lo_v;
-      minus_d = far_lo_v;
+      mode_d   = MODE_EDGE_LO;
+      by_ref_d = ref_lo_fit;
+      plus_d   = ref_lo_fit ? ref_minus_s3[VW-1:0] : minus_s3;
+      minus_d  = plus_d;
     end else if (clip_lo_s3) begin
-      mode_d  = MODE_EDGE_HI;
-      plus_d  = far_hi_v;
-      minus_d = far_hi_v;
+      mode_d   = MODE_EDGE_HI;
+      by_ref_d = ref_hi_fit;
+      minus_d  = ref_hi_fit ? ref_plus_s3[VW-1:0] : plus_s3;
+      plus_d   = minus_d;
     end else begin
       mode_d = MODE_PAIR;
     end
@@ -266,12 +266,18 @@ module pk_dft_point #(
       mode_s4     <= MODE_NONE;
       plus_s4     <= {VW{1'b0}};
       minus_s4    <= {VW{1'b0}};
+      dist_s4     <= {VW{1'b0}};
+      by_ref_s4   <= 1'b0;
+      same_s4     <= 1'b0;
       bound_lo_s4 <= {VW{1'b0}};
       bound_hi_s4 <= {VW{1'b0}};
     end else begin
       mode_s4     <= mode_d;
       plus_s4     <= plus_d;
       minus_s4    <= minus_d;
+      dist_s4     <= dist_v;
+      by_ref_s4   <= by_ref_d;
+      same_s4     <= ref_ok && (ref_dist == dist_v);
       bound_lo_s4 <= bound_neg_s3 ? {VW{1'b0}} : bound_lo_s3;
       bound_hi_s4 <= (bound_hi_s3 > max_d) ? max_s3 : bound_hi_s3[VW-1:0];
     end

@@ -349,7 +349,14 @@ module pk_dft_lane_chk (
     input logic        lo_on,
     input logic        gap_clear,
     input logic        forget,
-    input logic        ref_clear,
+    input logic        relearn,
+    input logic        ref_hold,
+    input logic [ 2:0] mode,
+    input logic        by_ref,
+    input logic [ 1:0] vote,
+    input logic [ 2:0] lo_mode,
+    input logic        lo_by_ref,
+    input logic [ 1:0] lo_vote,
     input logic [ 1:0] hi_step,
     input logic [ 1:0] lo_step,
     input logic        vote_up,
@@ -359,6 +366,7 @@ module pk_dft_lane_chk (
     input logic [ 3:0] pend,
     input logic [15:0] acc,
     input logic [ 3:0] ref_ok,
+    input logic [35:0] refs,
     input logic [ 7:0] base_rx,
     input logic [ 7:0] base_tx
 );
@@ -376,16 +384,27 @@ module pk_dft_lane_chk (
 
   a_probe_txph: assert property (prb_en_txph |-> prb_value <= PK_TXPH_MAX);
 
-  // A retrain leaves no step pending for the next gap, and clears the
-  // votes, references and baselines
+  // A retrain or a clear ENABLE leaves no step pending for the next gap,
+  // and clears the votes and baselines. Only a retrain clears the
+  // references.
   a_forget_pend: assert property (forget && gap_clear |-> pend == 4'd0);
 
   a_forget_clear: assert property (
-      forget |=> (acc == 16'd0) && (ref_ok == 4'd0) && (base_rx == 8'd0) && (base_tx == 8'd0)
+      forget |=> (acc == 16'd0) && (base_rx == 8'd0) && (base_tx == 8'd0)
   );
 
-  // References summed at an old D
-  a_ref_clear: assert property (ref_clear |=> ref_ok == 4'd0);
+  a_relearn_clear: assert property (relearn |=> ref_ok == 4'd0);
+
+  // No reference is taken from a gap that may mix two values of D
+  a_ref_hold: assert property (ref_hold && !relearn |=> $stable(ref_ok) && $stable(refs));
+
+  // A one-sided sum with no reference to meet casts no vote
+  a_first_side: assert property (
+      (mode == PK_DFT_MODE_EDGE_LO || mode == PK_DFT_MODE_EDGE_HI) && !by_ref |-> vote == 2'b00);
+
+  a_lo_first_side: assert property (
+      (lo_mode == PK_DFT_MODE_EDGE_LO || lo_mode == PK_DFT_MODE_EDGE_HI) && !lo_by_ref
+      |-> lo_vote == 2'b00);
 
   // A step only in the direction of the vote that reached the level
   a_step_vote_up: assert property (hi_step[1] |-> $past(vote_up));
@@ -408,7 +427,14 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .lo_on      (lo_on_q),
     .gap_clear  (gap_clear),
     .forget      (forget),
-    .ref_clear   (ref_clear),
+    .relearn     (relearn),
+    .ref_hold    (ref_hold),
+    .mode        (mode_q),
+    .by_ref      (by_ref_q),
+    .vote        (vote),
+    .lo_mode     (lo_mode_q),
+    .lo_by_ref   (lo_by_ref_q),
+    .lo_vote     (lo_vote),
     .hi_step     (hi_step_q[5:4]),
     .lo_step     (lo_step_q[5:4]),
     .vote_up     (vote_up_q),
@@ -418,6 +444,7 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .pend       (pend_q),
     .acc        (acc_q),
     .ref_ok     (ref_ok_q),
+    .refs       (ref_q),
     .base_rx    (base_rx_q),
     .base_tx    (base_tx_q)
 );
@@ -438,10 +465,14 @@ module pk_dft_point_chk #(
     input logic [VW-1:0] value_sel,
     input logic [VW-1:0] low_sel,
     input logic [VW-1:0] high_sel,
+    input logic          ref_ok,
+    input logic [VW-1:0] ref_dist,
     input logic [   2:0] mode_d,
     input logic [VW-1:0] value_s1,
     input logic [VW-1:0] plus_s3,
-    input logic [VW-1:0] minus_s3
+    input logic [VW-1:0] minus_s3,
+    input logic [VW-1:0] plus_d,
+    input logic [VW-1:0] minus_d
 );
 
 `include "pk_defs.vh"
@@ -452,7 +483,7 @@ module pk_dft_point_chk #(
   default disable iff (!rst_n);
 
   // Clocks since the inputs last changed
-  logic [2+3*VW-1:0] inputs_q;
+  logic [3+4*VW-1:0] inputs_q;
   logic [       2:0] held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,8 +491,8 @@ module pk_dft_point_chk #(
       inputs_q <= '0;
       held_q   <= '0;
     end else begin
-      inputs_q <= {sel, value_sel, low_sel, high_sel};
-      if ({sel, value_sel, low_sel, high_sel} != inputs_q) held_q <= '0;
+      inputs_q <= {sel, value_sel, low_sel, high_sel, ref_ok, ref_dist};
+      if ({sel, value_sel, low_sel, high_sel, ref_ok, ref_dist} != inputs_q) held_q <= '0;
       else if (held_q != 3'd7) held_q <= held_q + 3'd1;
     end
   end
@@ -474,6 +505,14 @@ module pk_dft_point_chk #(
   a_pair_minus_below: assert property (
     settled && mode_d == PK_DFT_MODE_PAIR |-> minus_s3 < value_s1);
 
+  // Both one-sided points lie on the open side, where a point at a
+  // reference's D that did not fit would have wrapped
+  a_edge_lo_below: assert property (
+    settled && mode_d == PK_DFT_MODE_EDGE_LO |-> plus_d == minus_d && minus_d < value_s1);
+
+  a_edge_hi_above: assert property (
+    settled && mode_d == PK_DFT_MODE_EDGE_HI |-> plus_d == minus_d && plus_d > value_s1);
+
 endmodule
 
 bind pk_dft_point pk_dft_point_chk #(
@@ -485,10 +524,14 @@ bind pk_dft_point pk_dft_point_chk #(
     .value_sel(value_sel),
     .low_sel  (low_sel),
     .high_sel (high_sel),
+    .ref_ok   (ref_ok),
+    .ref_dist (ref_dist),
     .mode_d   (mode_d),
     .value_s1 (value_s1),
     .plus_s3  (plus_s3),
-    .minus_s3 (minus_s3)
+    .minus_s3 (minus_s3),
+    .plus_d   (plus_d),
+    .minus_d  (minus_d)
 );
 
 // ============================================================================
