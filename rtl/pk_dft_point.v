@@ -185,6 +185,7 @@ module pk_dft_point #(
   reg           clip_lo_s3;
   reg  [VW-1:0] plus_s3;
   reg  [VW-1:0] minus_s3;
+  reg           ref_ok_s3;
   reg  [SW-1:0] ref_plus_s3;
   reg  [SW-1:0] ref_minus_s3;
   reg           bound_neg_s3;
@@ -199,6 +200,7 @@ module pk_dft_point #(
       clip_lo_s3   <= 1'b0;
       plus_s3      <= {VW{1'b0}};
       minus_s3     <= {VW{1'b0}};
+      ref_ok_s3    <= 1'b0;
       ref_plus_s3  <= {SW{1'b0}};
       ref_minus_s3 <= {SW{1'b0}};
       bound_neg_s3 <= 1'b0;
@@ -211,6 +213,7 @@ module pk_dft_point #(
       clip_lo_s3   <= value_d < dist_s2;
       plus_s3      <= value_s1 + dist_v;
       minus_s3     <= value_s1 - dist_v;
+      ref_ok_s3    <= ref_ok;
       ref_plus_s3  <= {1'b0, value_s1} + {1'b0, ref_dist};
       ref_minus_s3 <= {1'b0, value_s1} - {1'b0, ref_dist};
       bound_neg_s3 <= range_d > centre_d;
@@ -226,8 +229,8 @@ module pk_dft_point #(
   // reference of this parameter was summed, and their sum is compared with
   // it. With no reference, or one whose distance does not fit that side,
   // both points go to the other side's D and the sum becomes the reference.
-  wire          ref_lo_fit = ref_ok && !ref_minus_s3[SW-1];
-  wire          ref_hi_fit = ref_ok && (ref_plus_s3 <= {1'b0, max_s3});
+  wire          ref_lo_fit = ref_ok_s3 && !ref_minus_s3[SW-1];
+  wire          ref_hi_fit = ref_ok_s3 && (ref_plus_s3 <= {1'b0, max_s3});
   wire [DW-1:0] max_d = {{(DW - VW) {1'b0}}, max_s3};
 
   reg  [   2:0] mode_d;
