@@ -349,9 +349,10 @@ no vote, and after a retrain that sum is taken at the trained setting.
 A vote at the trained eye edge against PASS_TOL cannot stand in for the
 reference. Four bursts at the trained edge mostly pass, and they fail as
 often as they pass only one to two codes further out, so such a vote held
-thresholds near a DAC end two to three codes toward the middle of the range. In the estimator model (``make -f dv/unit/dft/dft.mk dft-model-ends``)
-the thresholds whose centre lies within D of a DAC end sit 0.24 codes toward
-the middle of the range on average and at most 2.51 codes from the centre,
+thresholds near a DAC end two to three codes toward the middle of the range.
+In the estimator model (``make -f dv/unit/dft/dft.mk dft-model-ends``) the
+thresholds whose centre lies within D of a DAC end sit 0.24 codes toward the
+middle of the range on average and at most 2.51 codes from the centre,
 against 0.90 and 4.73 codes when every pair feeds the reference, a reference
 is cleared by a TRACK change and a parameter without one votes at its
 trained edge.

@@ -159,8 +159,8 @@ outcome for each.
        eye, so tracking stops long before the limit flag is set.
      - Serious
      - A side closer to its range end than D is not probed. Both probe points
-       go to the other side's trained eye edge and vote against the pass
-       tolerance: both failing moves toward the rail, both passing moves away.
+       go to the other side, and their sum is compared with a reference summed
+       by the pairs of that parameter.
      - ``track_range``
    * - S6
      - Errors from before a retrain remain in a long monitor window and
@@ -216,3 +216,15 @@ gives the outcome for each.
      - A proof of the sequencer with free inputs, the same properties as
        bound assertions, and seven planted faults caught by both.
      - ``make formal`` (``pk_seq_ref``), ``ref_phase``, ``ref_init_phase``
+   * - R5
+     - After a TRACK change a threshold within D of a DAC end settles up to
+       4.6 codes toward the middle of the range. A clear ENABLE or a D_MARGIN
+       change clears the one-sided reference, the vote at the trained edge
+       against PASS_TOL then balances about two codes from the centre toward
+       the middle, and a pair taken there fills the reference with an
+       off-centre sum.
+     - Serious
+     - The reference takes only pairs that cast no vote, keeps the D it was
+       summed at over TRACK changes, and is dropped only at a retrain. A
+       parameter without one takes its first one-sided sum as the reference.
+     - ``track_config_change``, ``dft.mk dft-model-ends``
