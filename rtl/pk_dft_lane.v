@@ -207,18 +207,18 @@ module pk_dft_lane #(
   reg [      PAR_N-1:0] ref_ok_q;
 
   // Probe distance D at which each reference was summed
-  reg [         VW-1:0] ref_d_rxph_q;
-  reg [   PK_DAC_W-1:0] ref_d_thu_q;
-  reg [   PK_DAC_W-1:0] ref_d_thl_q;
-  reg [  PK_TXPH_W-1:0] ref_d_txph_q;
-  reg [         VW-1:0] ref_d_sel;
+  reg [         VW-1:0] ref_dist_rxph_q;
+  reg [   PK_DAC_W-1:0] ref_dist_thu_q;
+  reg [   PK_DAC_W-1:0] ref_dist_thl_q;
+  reg [  PK_TXPH_W-1:0] ref_dist_txph_q;
+  reg [         VW-1:0] ref_dist_sel;
 
   always @(*) begin
     case (sel_q)
-      PAR_THU:  ref_d_sel = {{(VW - PK_DAC_W) {1'b0}}, ref_d_thu_q};
-      PAR_THL:  ref_d_sel = {{(VW - PK_DAC_W) {1'b0}}, ref_d_thl_q};
-      PAR_TXPH: ref_d_sel = {{(VW - PK_TXPH_W) {1'b0}}, ref_d_txph_q};
-      default:  ref_d_sel = ref_d_rxph_q;
+      PAR_THU:  ref_dist_sel = {{(VW - PK_DAC_W) {1'b0}}, ref_dist_thu_q};
+      PAR_THL:  ref_dist_sel = {{(VW - PK_DAC_W) {1'b0}}, ref_dist_thl_q};
+      PAR_TXPH: ref_dist_sel = {{(VW - PK_TXPH_W) {1'b0}}, ref_dist_txph_q};
+      default:  ref_dist_sel = ref_dist_rxph_q;
     endcase
   end
 
@@ -248,7 +248,7 @@ module pk_dft_lane #(
       .high_sel      (high_sel),
       .has_sel       (has_sel),
       .ref_ok        (ref_ok_q[sel_q]),
-      .ref_dist      (ref_d_sel),
+      .ref_dist      (ref_dist_sel),
       .mode_s4       (mode_s4),
       .plus_s4       (plus_s4),
       .minus_s4      (minus_s4),
@@ -287,7 +287,7 @@ module pk_dft_lane #(
       .high_sel      (edge_lo_hi),
       .has_sel       (1'b1),
       .ref_ok        (ref_ok_q[PAR_THL]),
-      .ref_dist      (ref_d_thl_q),
+      .ref_dist      (ref_dist_thl_q),
       .mode_s4       (lo_mode_s4),
       .plus_s4       (lo_plus_s4),
       .minus_s4      (lo_minus_s4),
@@ -718,22 +718,22 @@ module pk_dft_lane #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q        <= {ACC_W * PAR_N{1'b0}};
-      ref_q        <= {REF_W * PAR_N{1'b0}};
-      ref_ok_q     <= {PAR_N{1'b0}};
-      ref_d_rxph_q <= {VW{1'b0}};
-      ref_d_thu_q  <= {PK_DAC_W{1'b0}};
-      ref_d_thl_q  <= {PK_DAC_W{1'b0}};
-      ref_d_txph_q <= {PK_TXPH_W{1'b0}};
-      pend_q       <= {PAR_N{1'b0}};
-      clamp_q      <= {PAR_N{1'b0}};
-      limit_q      <= {PAR_N{1'b0}};
-      sh_rxph      <= {VW{1'b0}};
-      sh_thu       <= {PK_DAC_W{1'b0}};
-      sh_thl       <= {PK_DAC_W{1'b0}};
-      sh_txph      <= {PK_TXPH_W{1'b0}};
-      clamp_evt    <= 1'b0;
-      limit_evt    <= 1'b0;
+      acc_q           <= {ACC_W * PAR_N{1'b0}};
+      ref_q           <= {REF_W * PAR_N{1'b0}};
+      ref_ok_q        <= {PAR_N{1'b0}};
+      ref_dist_rxph_q <= {VW{1'b0}};
+      ref_dist_thu_q  <= {PK_DAC_W{1'b0}};
+      ref_dist_thl_q  <= {PK_DAC_W{1'b0}};
+      ref_dist_txph_q <= {PK_TXPH_W{1'b0}};
+      pend_q          <= {PAR_N{1'b0}};
+      clamp_q         <= {PAR_N{1'b0}};
+      limit_q         <= {PAR_N{1'b0}};
+      sh_rxph         <= {VW{1'b0}};
+      sh_thu          <= {PK_DAC_W{1'b0}};
+      sh_thl          <= {PK_DAC_W{1'b0}};
+      sh_txph         <= {PK_TXPH_W{1'b0}};
+      clamp_evt       <= 1'b0;
+      limit_evt       <= 1'b0;
     end else begin
       clamp_evt <= take && clamped && !clamp_q[d_par];
       limit_evt <= at_limit && !limit_q[d_par];
@@ -759,10 +759,10 @@ module pk_dft_lane #(
 
       if (ref_load) begin
         case (d_par)
-          PAR_THU:  ref_d_thu_q <= d_dist[PK_DAC_W-1:0];
-          PAR_THL:  ref_d_thl_q <= d_dist[PK_DAC_W-1:0];
-          PAR_TXPH: ref_d_txph_q <= d_dist[PK_TXPH_W-1:0];
-          default:  ref_d_rxph_q <= d_dist;
+          PAR_THU:  ref_dist_thu_q <= d_dist[PK_DAC_W-1:0];
+          PAR_THL:  ref_dist_thl_q <= d_dist[PK_DAC_W-1:0];
+          PAR_TXPH: ref_dist_txph_q <= d_dist[PK_TXPH_W-1:0];
+          default:  ref_dist_rxph_q <= d_dist;
         endcase
       end
 
