@@ -1257,7 +1257,9 @@ reset. Registers without a reset start free on each side. The proof is by PDR,
 so only an unbounded proof from reset counts as equivalent. Only the default
 parameters of the top are elaborated, so a proof row covers the full build.
 A row that survives fails the target unless ``waivers.tsv`` gives its
-argument.
+argument. A waived row is known to survive, so ``make mutants`` does not run
+it: it prints the row with its waiver's reason and counts it as waived, not
+run. ``MUTANT_WAIVED=run`` runs the waived rows too.
 
 After an RTL edit, ``follow.py`` moves every row to the nearest line of its
 file that still reads as its old text. A row leaves the table only when it
@@ -1267,7 +1269,8 @@ no longer builds or its line is gone.
 --------
 
 ``make mutants`` runs MUTANT_JOBS rows at a time and ends with the line ``N
-killed, P proved equivalent, M survived, K without verdict``. Every row that
+killed, P proved equivalent, M survived, K without verdict, W waived, not
+run``. Every row that
 names a test runs the shortest test of the test list that kills it, by its
 run time on the mutated model. The candidates for a row were its former test
 and the shorter tests that reach its unit, each run on the mutated model, and
@@ -1312,8 +1315,11 @@ MUTANT_FIRST            m14 m19 m30 m25 m09 m27     Rows started ahead of the ta
                         m02 m10 m12                 order
 MUTANT_TIMEOUT          1800                        Seconds before a row's run is
                                                     stopped without a verdict
-MUTANT_PROOF_TIMEOUT    1200                        Seconds before a proof is
-                                                    stopped without a verdict
+MUTANT_PROOF_TIMEOUT    3600                        Seconds before the proof of
+                                                    one parameter set is stopped
+                                                    without a verdict
+MUTANT_WAIVED           skip                        ``run`` also runs the waived
+                                                    rows
 MUTANT_CFLAGS           -O0 -std=c++17              Flags of the mutated model
 MUTANT_BUILD_JOBS       2                           Compile jobs of one row (CI
                                                     sets it from the cores)

@@ -18,7 +18,8 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 id=${1:-}
-timeout_s=${MUTANT_PROOF_TIMEOUT:-1200}
+# The tracker lane's rows take about 700 s a parameter set on an idle core.
+timeout_s=${MUTANT_PROOF_TIMEOUT:-3600}
 [ -n "$id" ] || { echo "usage: dv/mutants/prove.sh ID [MODULE]" >&2; exit 2; }
 
 no_verdict() {

@@ -6,10 +6,13 @@
 #
 # Runs apply.sh on each row with a test, and prove.sh on each row whose test
 # is "proof" or "proof:MODULE", a few at a time, and ends with the line
-# "N killed, P proved equivalent, M survived, K without verdict". Rows listed
-# in waivers.tsv may survive, and a proof that finds the outputs parting
-# counts as a survivor. A row that names neither has no verdict. Exits
-# non-zero on any other survivor or any row without a verdict.
+# "N killed, P proved equivalent, M survived, K without verdict, W waived,
+# not run". A row listed in waivers.tsv is known to survive, so it is not
+# run: its line says so with the waiver's reason, and it is counted as
+# waived. MUTANT_WAIVED=run runs those rows too, and then they may survive,
+# and a proof that finds the outputs parting counts as a survivor. A row
+# that names neither test nor proof has no verdict. Exits non-zero on any
+# other survivor or any row without a verdict.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -17,14 +20,31 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 jobs=${MUTANT_JOBS:-4}
+waived_mode=${MUTANT_WAIVED:-skip}
 # The rows with the longest proof or run start first, so that the last rows
 # to start are short and no slot is left idle at the end.
 first=${MUTANT_FIRST:-m14 m19 m30 m25 m09 m27 m02 m10 m12}
 
+case $waived_mode in
+  skip | run) ;;
+  *) echo "run.sh: MUTANT_WAIVED must be skip or run, not $waived_mode" >&2; exit 2 ;;
+esac
+
+is_waived() {
+  [ -f "$waivers" ] && awk -F'\t' -v id="$1" '$1 == id { found = 1 } END { exit !found }' "$waivers"
+}
+
 ids=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $1 }' "$table")
-[ -n "$ids" ] || { echo "run.sh: no rows in $table"; echo "0 killed, 0 proved equivalent, 0 survived, 0 without verdict"; exit 1; }
+[ -n "$ids" ] || { echo "run.sh: no rows in $table"; echo "0 killed, 0 proved equivalent, 0 survived, 0 without verdict, 0 waived, not run"; exit 1; }
+skipped=
+if [ "$waived_mode" = skip ]; then
+  for id in $ids; do
+    if is_waived "$id"; then skipped="$skipped $id"; fi
+  done
+fi
 order=$(for id in $first; do printf '%s\n' $ids | grep -x "$id" || true; done
         for id in $ids; do case " $first " in *" $id "*) ;; *) echo "$id" ;; esac; done)
+order=$(for id in $order; do case " $skipped " in *" $id "*) ;; *) echo "$id" ;; esac; done)
 
 mkdir -p build/mutants
 
@@ -55,8 +75,16 @@ export table
 printf '%s\n' $order | xargs -P "$jobs" -I{} bash -c 'run_row {} > build/mutants/{}.verdict 2>&1 || true'
 wait "$base" || true
 
-killed=0; proved=0; survived=0; none=0; bad=0
+killed=0; proved=0; survived=0; none=0; waived=0; bad=0
 for id in $ids; do
+  case " $skipped " in
+    *" $id "*)
+      reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")
+      echo "$id waived, not run: $reason"
+      waived=$((waived + 1))
+      continue
+      ;;
+  esac
   verdict=$(tail -n 1 "build/mutants/$id.verdict")
   echo "$verdict"
   case $verdict in
@@ -64,12 +92,12 @@ for id in $ids; do
     "$id equivalent") proved=$((proved + 1)) ;;
     "$id survived" | "$id differs")
       survived=$((survived + 1))
-      if ! { [ -f "$waivers" ] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; }; then
+      if ! is_waived "$id"; then
         bad=1
       fi
       ;;
     *) none=$((none + 1)); bad=1 ;;
   esac
 done
-echo "$killed killed, $proved proved equivalent, $survived survived, $none without verdict"
+echo "$killed killed, $proved proved equivalent, $survived survived, $none without verdict, $waived waived, not run"
 exit "$bad"
