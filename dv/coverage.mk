@@ -23,9 +23,9 @@ COV_SAVE    = -DPK_COVERAGE_TOP=$(1) dv/coverage_save.sv $(abspath dv/coverage_s
 COV_FLAGS   := --coverage-line --coverage-user
 
 # The coverage counters make the generated model several times slower to
-# compile, so the fast path is built at -O1 and the rest at the default.
-COV_OPT     := -MAKEFLAGS OPT_FAST=-O1
-COV_CFLAGS  := -std=c++17
+# compile, so its fast code is built at -O1.
+COV_OPT_FAST := -O1
+COV_CFLAGS   := -std=c++17
 
 # The instrumented model also runs slower, so each run gets a longer limit.
 COV_TIMEOUT ?= 1800
@@ -72,7 +72,8 @@ cov_cod_args   = $(foreach test,$(COV_COD_TESTS),COD_ARGS_$(test)="$(strip \
 # ----------------------------------------------------------------------------
 # The binaries are removed so that the Verilator build always runs and
 # picks up a changed flag, which the build rule does not follow. Unchanged
-# sources are not compiled again. A failed build leaves its runs failed.
+# sources are not compiled again. A failed build leaves its runs failed. The
+# instrumented objects serve no other build, so they skip the compiler cache.
 coverage-top:
 	@rm -rf $(COV_DATA) $(COV_BUILD)/results
 	@rm -f $(COV_TOP_BIN)
@@ -81,7 +82,8 @@ coverage-top:
 	@test -z "$(strip $(COV_TOP_STRAY))" || \
 	  { echo "coverage: runs not in the full-build test list: $(strip $(COV_TOP_STRAY))" >&2; exit 1; }
 	@$(MAKE) -f dv/dv.mk --no-print-directory DV_BUILD=$(COV_BUILD) DV_JOBS=$(COV_JOBS) \
-	  DV_VFLAGS="$(COV_FLAGS) $(COV_OPT) $(call COV_SAVE,pk_slice)" DV_CFLAGS="$(COV_CFLAGS)" \
+	  DV_VFLAGS="$(COV_FLAGS) $(call COV_SAVE,pk_slice)" DV_CFLAGS="$(COV_CFLAGS)" \
+	  DV_OPT_FAST=$(COV_OPT_FAST) OBJCACHE= \
 	  $(COV_TOP_BIN) || true
 	@PK_COVERAGE_DIR=$(abspath $(COV_DATA)) \
 	  $(MAKE) -f dv/dv.mk --no-print-directory DV_BUILD=$(COV_BUILD) DV_JOBS=$(COV_JOBS) \

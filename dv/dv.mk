@@ -9,12 +9,16 @@ DV_BUILD    ?= build/dv
 DV_SIM      ?= verilator
 DV_TIMEOUT  ?= 600
 DV_JOBS     ?= $(shell nproc)
-DV_CFLAGS   ?= -O2 -std=c++17
-# The second code table and the minimal build serve few runs, so their models
-# are compiled with less optimization, which saves far more build time than
-# it adds to those runs.
-DV_ALT_CFLAGS ?= -O0 -std=c++17
-DV_MIN_CFLAGS ?= -O1 -std=c++17
+DV_CFLAGS   ?= -std=c++17
+# Optimization of the model's clocked code and the harness (fast), of the
+# code that runs once when a model is built (slow) and of the simulator
+# library (global). A level given in DV_CFLAGS overrides all three. The
+# second code table serves one short run, so its fast code is compiled at
+# -O0.
+DV_OPT_FAST     ?= -O1
+DV_OPT_SLOW     ?= -O0
+DV_OPT_GLOBAL   ?= -O2
+DV_ALT_OPT_FAST ?= -O0
 DV_VFLAGS   ?=
 DV_TRACE    ?= 0
 
@@ -108,12 +112,21 @@ DV_MODEL_BIN := $(DV_BUILD)/model_test
 
 DV_INCS    := -I$(abspath $(DV_TB)) -I$(abspath sw)
 
+# The full and the minimal build compile the harness alike, so with a
+# compiler cache its objects are compiled once. A caller may name its own
+# cache or none (OBJCACHE empty).
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(abspath build/ccache)
+endif
+
 # $(call dv_verilate,OBJ_DIR,EXTRA_FLAGS)
 dv_verilate = $(DV_VERILATE) --cc --exe --build -j $(DV_JOBS) \
   --top-module $(DV_TOP) \
   --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
   -Mdir $(1) -o Vtb \
+  -MAKEFLAGS "OPT_FAST=$(DV_OPT_FAST) OPT_SLOW=$(DV_OPT_SLOW) OPT_GLOBAL=$(DV_OPT_GLOBAL)" \
   -CFLAGS "$(DV_CFLAGS) $(DV_INCS)" \
   $(if $(filter 1,$(DV_TRACE)),--trace-fst,) \
   $(2) lint/verilator.vlt -F $(DV_FILELIST) \
@@ -129,7 +142,7 @@ $(DV_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS)
 	$(call dv_verilate,$(DV_OBJ),) > $(DV_BUILD)/build_$(DV_SIM).log 2>&1 || \
 	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM).log; exit 1; }
 
-$(DV_ALT_BIN): DV_CFLAGS = $(DV_ALT_CFLAGS)
+$(DV_ALT_BIN): DV_OPT_FAST = $(DV_ALT_OPT_FAST)
 $(DV_ALT_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS) $(DV_ALT_VH)
 	@mkdir -p $(DV_ALT_OBJ)
 	@rm -f $(addprefix $(DV_ALT_OBJ)/,$(DV_TB_OBJS))
@@ -137,9 +150,9 @@ $(DV_ALT_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS) $(DV_ALT_VH)
 	  > $(DV_BUILD)/build_$(DV_SIM)_alt.log 2>&1 || \
 	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM)_alt.log; exit 1; }
 
-# Minimal build, eye scanner and tracker left out
-$(DV_MIN_BIN): DV_CFLAGS = $(DV_MIN_CFLAGS)
-$(DV_MIN_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS)
+# Minimal build, eye scanner and tracker left out. It starts after the full
+# build, so that its harness objects come from the cache.
+$(DV_MIN_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS) | $(DV_BIN)
 	@mkdir -p $(DV_MIN_OBJ)
 	@rm -f $(addprefix $(DV_MIN_OBJ)/,$(DV_TB_OBJS))
 	$(call dv_verilate,$(DV_MIN_OBJ),-GPK_EYESCAN_EN=0 -GPK_TRACKER_EN=0) \
@@ -148,7 +161,7 @@ $(DV_MIN_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS)
 
 $(DV_MODEL_BIN): $(DV_MODELS) $(DV_TB)/model_test.cpp $(DV_HDRS)
 	@mkdir -p $(DV_BUILD)
-	$(CXX) $(DV_CFLAGS) $(DV_INCS) -o $@ $(DV_MODELS) $(DV_TB)/model_test.cpp
+	$(CXX) $(DV_OPT_FAST) $(DV_CFLAGS) $(DV_INCS) -o $@ $(DV_MODELS) $(DV_TB)/model_test.cpp
 
 # ----------------------------------------------------------------------------
 # Test runs
