@@ -9,24 +9,21 @@
 # ----------------------------------------------------------------------------
 # Chosen from single runs on the instrumented build with every checker bound,
 # merged with the unit testbenches, cheapest run first for the points still
-# missing. track_range alone reaches a threshold at its range end,
-# cmd_in_init_step the sequencer's drain after an abandoned step, and
-# monitor_saturate the monitor's saturated bucket and a clear among events.
+# missing. A run whose points the others all reach was then taken out.
+# track_range alone reaches a threshold at its range end, cmd_in_init_step
+# the sequencer's drain after an abandoned step, and monitor_saturate the
+# monitor's saturated bucket and a clear among events.
 COV_TESTS := \
   train_all_dead.1 \
   reg_access.1 \
   random_init.11 \
   ref_phase.1 \
   ref_short.1 \
-  rollback_read_phase.1 \
-  update_timeout.1 \
   update_deadline.1 \
   late_ack_withdrawn.1 \
   alarm_mid_update.1 \
-  alarm_retrain.1 \
   monitor_saturate.1 \
   bad_override_alarm.1 \
-  escalation.1 \
   cmd_in_init_step.1 \
   track_retrain_hold.1 \
   track_range.1 \
@@ -43,6 +40,6 @@ COV_SOAK_eye_scan_denied.1 := 4
 # Long runs first, by their processor time on the instrumented model
 # ----------------------------------------------------------------------------
 COV_LONG := \
-  track_range.1 eye_scan_denied.1 escalation.1 track_retrain_hold.1 \
-  bad_override_alarm.1 alarm_retrain.1 eye_scan_dead_lane.1 ref_short.1 \
-  eye_scan_abort_point.1 cmd_in_init_step.1 rollback_read_phase.1
+  track_range.1 eye_scan_denied.1 track_retrain_hold.1 bad_override_alarm.1 \
+  eye_scan_dead_lane.1 ref_short.1 eye_scan_abort_point.1 alarm_mid_update.1 \
+  late_ack_withdrawn.1 cmd_in_init_step.1
