@@ -182,6 +182,11 @@ cmd_in_training            1          A controller RD in each of 16 clocks durin
                                       completes within 400,000 clocks, every lane
                                       passed or dead, passing lanes within 2 steps
                                       and 2 codes.
+cmd_in_late_step           1          A controller RD in each of 16 clocks during     Bus rules,
+                                      the threshold step only. PROTO bit 0 and its    restart
+                                      interrupt, training completes within 100,000
+                                      clocks, so the abandoned step's drain ends,
+                                      and passing lanes within 2 steps and 2 codes.
 =========================  =========  ==============================================  =============
 
 The model self-test ``models`` runs in the same list. It checks the code,

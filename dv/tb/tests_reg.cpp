@@ -30,6 +30,9 @@ constexpr int      kResetWrite = 512;
 constexpr uint64_t kTrainLimit = 400000;
 constexpr int      kOffsetStep = 2;
 
+// Training takes about 26,000 clocks, and an abandoned step adds one drain
+constexpr uint64_t kStepTrainLimit = 100000;
+
 // ============================================================================
 // Register map
 // ============================================================================
@@ -490,14 +493,15 @@ struct TrainPolls {
 // termination port against TERM outside the offset step. The hook runs once
 // per poll and may drive the controller.
 TrainPolls train_watched(Harness& h, TermWatch& watch, uint32_t term,
-                         const std::function<void(int step)>& hook = nullptr) {
+                         const std::function<void(int step)>& hook = nullptr,
+                         uint64_t limit = kTrainLimit) {
   TrainPolls result;
   Apb&       apb   = h.apb();
   uint64_t   start = h.now();
-  h.set_watchdog(kTrainLimit + 100000);
+  h.set_watchdog(limit + 100000);
   apb.wr(PK_REG_CTRL, PK_CTRL_TRAIN_START);
   int previous = -1;
-  while (h.now() - start < kTrainLimit + 20000) {
+  while (h.now() - start < limit + 20000) {
     uint32_t status = apb.rd(PK_REG_STATUS);
     uint32_t port   = h.codes().term;
     int      step   = static_cast<int>((status >> PK_STATUS_STEP_LSB) & 0xF);
@@ -694,6 +698,64 @@ int test_cmd_in_training(const TestArgs& args) {
   return h.errors();
 }
 
+// ============================================================================
+// cmd_in_late_step
+// ============================================================================
+// The controller issues a RD in each of 16 clocks in the threshold step, the
+// fourth. The slice holds its own commands, abandons the step, waits for its
+// bursts to drain and runs the step again, so training completes within
+// 100,000 clocks with the RDs flagged.
+int test_cmd_in_late_step(const TestArgs& args) {
+  const char* test = "cmd_in_late_step";
+  Harness     h(HarnessConfig::seeded(args.seed));
+  Apb&        apb  = h.apb();
+  Controller& ctrl = h.ctrl();
+  h.reset();
+  uint32_t term = kAllTerm;
+  apb.wr(PK_REG_IRQ_ENABLE, PK_IRQ_PROTO);
+  h.program_timing();
+  h.disable_tracking();
+
+  const int kStep    = 4;
+  bool      flooded  = false;
+  uint64_t  flood_at = 0;
+  auto      flood    = [&](int step) {
+    if (flooded || step != kStep) return;
+    flood_at = h.now();
+    for (int i = 0; i < 16; ++i) {
+      ctrl.raw_command(kOpRd, 64u * static_cast<uint32_t>(i));
+      h.tick();
+    }
+    h.run(static_cast<uint64_t>(h.timing().cmd_delay) + 4);
+    flooded = true;
+  };
+
+  TermWatch  during;
+  TrainPolls polls = train_watched(h, during, term, flood, kStepTrainLimit);
+  std::string line;
+  for (int step : polls.steps) line += " " + std::to_string(step);
+  h.note("%s: commands at clock %llu, training took %llu clocks, steps%s", test,
+         static_cast<unsigned long long>(flood_at), static_cast<unsigned long long>(polls.clocks),
+         line.c_str());
+  h.check(flooded, "%s: step %d not seen, no commands issued", test, kStep);
+  if (!h.check(polls.done, "%s: training not complete within %llu clocks after commands in step %d",
+               test, static_cast<unsigned long long>(kStepTrainLimit), kStep)) {
+    return h.errors();
+  }
+
+  uint32_t proto = apb.rd(PK_REG_PROTO);
+  uint32_t irq   = apb.rd(PK_REG_IRQ_STATUS);
+  h.note("%s: PROTO 0x%x, IRQ_STATUS 0x%03x", test, proto, irq);
+  h.check(proto & PK_PROTO_CMD_OWNED, "%s: PROTO 0x%x, bit 0 not set by commands in training",
+          test, proto);
+  h.check(irq & PK_IRQ_PROTO, "%s: PROTO interrupt not raised (IRQ_STATUS 0x%03x)", test, irq);
+
+  report_term(h, during, test, "during training");
+  check_trained(h, test);
+  h.finish();
+  return h.errors();
+}
+
 }  // namespace
 
 // The tracker tests for single-line faults are listed with these
@@ -705,6 +767,7 @@ const std::vector<TestInfo>& reg_tests() {
         {"reg_access", test_reg_access, false},
         {"reg_term", test_reg_term, false},
         {"cmd_in_training", test_cmd_in_training, true},
+        {"cmd_in_late_step", test_cmd_in_late_step, true},
     };
     const std::vector<TestInfo>& mut = mut_tests();
     all.insert(all.end(), mut.begin(), mut.end());

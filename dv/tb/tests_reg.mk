@@ -8,4 +8,5 @@ DV_TESTS_REG := \
   latency_reset.1 \
   reg_access.1 \
   reg_term.1 \
-  cmd_in_training.1
+  cmd_in_training.1 \
+  cmd_in_late_step.1
