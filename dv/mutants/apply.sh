@@ -9,9 +9,10 @@
 # to the copy, builds the testbench on it and runs the row's test. Prints
 # one line, "ID killed", "ID survived" or "ID error REASON", and exits 0, 1
 # or 3 accordingly. Only a failing test kills: a build error, a wall-clock
-# time-out or a line that no longer matches gives no verdict. With --base,
-# builds the unchanged RTL in build/mutants/base with the rows' flags, which
-# fills the compiler cache before the rows start, and runs nothing.
+# time-out, a line that no longer matches or a test that the known failures
+# list gives no verdict. With --base, builds the unchanged RTL in
+# build/mutants/base with the rows' flags, which fills the compiler cache
+# before the rows start, and runs nothing.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -75,6 +76,11 @@ fi
 . dv/mutants/fault.sh
 fault_row apply.sh
 [ -n "$test" ] || { echo "apply.sh: row $id names no test" >&2; exit 2; }
+
+# A run that fails on the unchanged RTL kills nothing
+if awk -v run="$test" '$1 == run { found = 1 } END { exit !found }' dv/tests/known_failures.txt; then
+  no_verdict "test $test is a known failure"
+fi
 
 # ----------------------------------------------------------------------------
 # Mutated copy
