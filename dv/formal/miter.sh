@@ -46,6 +46,52 @@ miter_variants() {
 }
 
 # ----------------------------------------------------------------------------
+# Flattened parameter sets
+# ----------------------------------------------------------------------------
+# Usage: miter_flatten DIR SIDE
+#
+# Reads DIR/SIDE.il once and writes each parameter set listed in
+# DIR/variants, with its submodules flattened into it, to DIR/vN/SIDE.il
+# under its own name. The input ports of each set go to DIR/vN/ports.v.
+# Only the sets and the modules below them are kept, and the run stops if
+# the twelve levels taken leave a module below them out.
+miter_flatten() {
+  local dir=$1 side=$2 root variant index=0 below="" level
+  root=$(cd "$dir" && pwd)
+  for level in 1 2 3 4 5 6 7 8 9 10 11 12; do
+    below="$below %s"
+  done
+
+  {
+    echo "read_rtlil $root/$side.il"
+    printf 'select -set sets'
+    while IFS= read -r variant; do
+      printf ' %s' "$variant"
+    done < "$dir/variants"
+    echo
+    echo "select -set keep @sets$below"
+    echo "select -assert-none @keep %s @keep %d"
+    echo "delete @keep %n"
+    echo "select -clear"
+    echo "proc"
+    echo "flatten @sets"
+    echo "memory_map @sets"
+    echo "opt_clean @sets"
+    while IFS= read -r variant; do
+      index=$((index + 1))
+      mkdir -p "$dir/v$index"
+      echo "select $variant$below"
+      echo "write_rtlil -selected $root/v$index/$side.il"
+      echo "select -clear"
+      echo "tee -q -o $root/v$index/ports.v portlist -m $variant"
+    done < "$dir/variants"
+  } > "$dir/$side.flatten.ys"
+
+  (cd "$dir" && yosys -q -l "$side.flatten.log" "$side.flatten.ys") > /dev/null 2>&1 ||
+    no_verdict "flattening of the $side side failed, see $dir/$side.flatten.log"
+}
+
+# ----------------------------------------------------------------------------
 # Proof
 # ----------------------------------------------------------------------------
 # Usage: miter_prove DIR GOLD GATE MODULE
@@ -55,20 +101,33 @@ miter_variants() {
 # miter_proved, miter_differs and miter_undecided, and miter_verdict to
 # equal, differs or undecided. The first set found to differ ends the run.
 #
-# The two sides share every input. The first clock is assumed to be in reset
-# and the outputs are asserted equal on every clock after it, so a proof
-# holds for any reset length and any input sequence. Registers that neither
-# side resets start from free values, and those that only the original
-# resets are free on the other side. The miter is mapped to gates first,
-# so that out-of-range selects show their undefined bits, and every undefined
-# bit then becomes a free value of its own on each side, which can only make
-# a proof harder.
+# The two sides share every input. The check module holds the reset of both
+# sides low in the first clock and asserts the outputs equal on every clock
+# after it, so a proof holds for any reset length and any input sequence.
+# Registers that neither side resets start from free values, and those that
+# only the original resets are free on the other side. The miter is mapped
+# to gates first, so that out-of-range selects show their undefined bits, and
+# every undefined bit then becomes a free value of its own on each side,
+# which can only make a proof harder.
+#
+# The miter has one clock, so every register becomes an AIGER latch of that
+# clock, and a register on another clock or edge stops the model with no
+# verdict. Asynchronous resets are rebuilt as logic on the register outputs
+# (async2sync), which reads the reset as sampled at the clock. Registers
+# without an initial value get a free input for it, and undriven bits a free
+# input each. ABC first merges the signals of the two sides that it proves
+# equal by induction over the reachable states (&scorr), which leaves the
+# parts that the change reaches, and then proves the output unbounded by PDR
+# with CTG generalization (pdr -nc). Only the status UNSAT that ABC writes
+# counts as a proof, and SAT as a trace on which the outputs part, kept in
+# vN/cex.aiw.
 miter_prove() {
-  local dir=$1 gold=$2 gate=$3 module=$4 root variant index=0 run status
-  root=$(cd "$dir" && pwd)
+  local dir=$1 gold=$2 gate=$3 module=$4 variant index=0 run status
 
   miter_variants "$dir/$gold.modules" "$module" > "$dir/variants"
   [ -s "$dir/variants" ] || no_verdict "module $module is not instantiated under $miter_top"
+  miter_flatten "$dir" "$gold"
+  miter_flatten "$dir" "$gate"
 
   miter_proved=0
   miter_differs=0
@@ -76,91 +135,90 @@ miter_prove() {
   while IFS= read -r variant; do
     index=$((index + 1))
     run=$dir/v$index
-    mkdir -p "$run"
     echo "$variant" > "$run/module"
-
-    {
-      echo "read_rtlil $root/$gold.il"
-      echo "hierarchy -top $variant"
-      echo "proc"
-      echo "flatten"
-      echo "memory_map"
-      echo "opt_clean"
-      echo "rename $variant gold"
-      echo "design -stash gold"
-      echo "read_rtlil $root/$gate.il"
-      echo "hierarchy -top $variant"
-      echo "proc"
-      echo "flatten"
-      echo "memory_map"
-      echo "opt_clean"
-      echo "rename $variant gate"
-      echo "design -stash gate"
-      echo "design -copy-from gold -as gold gold"
-      echo "design -copy-from gate -as gate gate"
-      echo "miter -equiv -flatten gold gate miter"
-      echo "hierarchy -top miter"
-      echo "techmap"
-      echo "opt -fast"
-      echo "setundef -anyseq"
-      echo "write_rtlil miter.il"
-      echo "tee -q -o ports.v portlist -m miter"
-    } > "$run/miter.ys"
-    if ! (cd "$run" && yosys -q -l miter.log miter.ys) > /dev/null 2>&1; then
-      no_verdict "miter of $variant failed, see $run/miter.log"
-    fi
-    grep -q '^input \[0:0\] in_clk,\?$' "$run/ports.v" && grep -q '^input \[0:0\] in_rst_n,\?$' "$run/ports.v" ||
+    grep -q '^input \[0:0\] clk,\?$' "$run/ports.v" && grep -q '^input \[0:0\] rst_n,\?$' "$run/ports.v" ||
       no_verdict "$variant has no clk and rst_n inputs"
 
+    # Check module, reset in the first clock
     awk '
       /^input / { name = $3; sub(/,$/, "", name); inputs[++n] = name; widths[n] = $2 }
       END {
         print "module pk_miter_check ("
-        for (i = 1; i <= n; i++) printf "    input wire %s %s%s\n", widths[i], inputs[i], i < n ? "," : ""
+        for (i = 1; i <= n; i++) printf "    input wire %s in_%s%s\n", widths[i], inputs[i], i < n ? "," : ""
         print ");"
+        print "  reg  started = 1'\''b0;"
         print "  wire trigger;"
         print ""
+        print "  always @(posedge in_clk) started <= 1'\''b1;"
+        print ""
         print "  miter u_miter ("
-        for (i = 1; i <= n; i++) printf "      .%s(%s),\n", inputs[i], inputs[i]
+        for (i = 1; i <= n; i++) {
+          if (inputs[i] == "rst_n") printf "      .in_rst_n(in_rst_n && started),\n"
+          else printf "      .in_%s(in_%s),\n", inputs[i], inputs[i]
+        }
         print "      .trigger(trigger)"
         print "  );"
         print ""
-        print "  reg started = 1'\''b0;"
-        print "  always @(posedge in_clk) started <= 1'\''b1;"
-        print ""
         print "  always @* begin"
-        print "    if (!started) assume (!in_rst_n);"
         print "    if (started) assert (!trigger);"
         print "  end"
         print "endmodule"
       }
     ' "$run/ports.v" > "$run/check.sv"
 
-    cat > "$run/check.sby" <<EOF
-[options]
-mode prove
-timeout $timeout_s
-
-[engines]
-abc pdr
-
-[script]
-read_rtlil miter.il
+    # Miter and proof model
+    cat > "$run/model.ys" <<EOF
+read_rtlil $gold.il
+rename $variant gold
+design -stash gold
+read_rtlil $gate.il
+rename $variant gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+techmap
+opt -fast
+setundef -anyseq
 read -formal check.sv
 prep -top pk_miter_check
-
-[files]
-miter.il
-check.sv
+flatten
+async2sync
+dffunmap
+setundef -undriven -anyseq
+techmap
+aigmap
+opt_clean
+select -assert-none t:\$_DFF_P_ %ci:+[C] t:\$_DFF_P_ %d w:in_clk %d
+select -assert-none t:\$_DFF_N_ t:\$_FF_
+write_aiger -zinit model.aig
 EOF
+    if ! (cd "$run" && timeout "$timeout_s" yosys -q -l model.log model.ys) > /dev/null 2>&1; then
+      no_verdict "proof model of $variant failed, see $run/model.log"
+    fi
 
-    (cd "$run" && sby -f check.sby) > "$run/sby.log" 2>&1 || true
-    status=$(awk '{ print $1; exit }' "$run/check/status" 2>/dev/null || echo missing)
+    # One bad-state property and no constraint
+    read -r _ _ _ _ _ _ bad constraints _ < <(head -n 1 "$run/model.aig")
+    [ "${bad:-0}" = 1 ] && [ "${constraints:-0}" = 0 ] ||
+      no_verdict "proof model of $variant has ${bad:-0} properties and ${constraints:-0} constraints, see $run/model.log"
+
+    # PDR takes sequential networks only, so an output that the merge has left
+    # without registers is proved by CEC.
+    (cd "$run" && timeout "$timeout_s" yosys-abc -c "read_aiger model.aig; strash; &get -n; &scorr; &put; write_aiger reduced.aig; pdr -nc -T $timeout_s; write_status status; write_cex -a cex.aiw") \
+      > "$run/abc.log" 2>&1 || true
+    status=$(awk '{ print $1; exit }' "$run/status" 2>/dev/null || echo missing)
+    if [ "$status" = snl_UNK ] && [ "$(head -n 1 "$run/reduced.aig" | awk '{ print $4 }')" = 0 ]; then
+      rm -f "$run/status"
+      (cd "$run" && timeout "$timeout_s" yosys-abc -c "read_aiger reduced.aig; dprove -brmfij -V 0; write_status status") \
+        >> "$run/abc.log" 2>&1 || true
+    fi
+    status=$(awk '{ print $1; exit }' "$run/status" 2>/dev/null || echo missing)
     echo "$status" > "$run/result"
     case $status in
-      PASS) miter_proved=$((miter_proved + 1)) ;;
-      FAIL) miter_differs=$((miter_differs + 1)); break ;;
-      *)    miter_undecided=$((miter_undecided + 1)) ;;
+      snl_UNSAT) miter_proved=$((miter_proved + 1)) ;;
+      snl_SAT)   miter_differs=$((miter_differs + 1)); break ;;
+      *)         miter_undecided=$((miter_undecided + 1)) ;;
     esac
   done < "$dir/variants"
   miter_count=$index

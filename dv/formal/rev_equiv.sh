@@ -41,7 +41,7 @@ case $method in
   *) no_verdict "unknown method $method" ;;
 esac
 
-for tool in git yosys sby yosys-abc timeout; do
+for tool in git yosys yosys-abc timeout; do
   command -v "$tool" >/dev/null || no_verdict "$tool is not on PATH"
 done
 

@@ -18,7 +18,8 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 id=${1:-}
-# The tracker lane's rows take about 700 s a parameter set on an idle core.
+# A parameter set of the tracker lane's rows takes about 110 s of processor
+# time, and a fault that the merge leaves large may take many times that.
 timeout_s=${MUTANT_PROOF_TIMEOUT:-3600}
 [ -n "$id" ] || { echo "usage: dv/mutants/prove.sh ID [MODULE]" >&2; exit 2; }
 
@@ -27,7 +28,7 @@ no_verdict() {
   exit 3
 }
 
-for tool in yosys sby yosys-abc flock; do
+for tool in yosys yosys-abc flock timeout; do
   command -v "$tool" >/dev/null || no_verdict "$tool is not on PATH"
 done
 
