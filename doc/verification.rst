@@ -354,10 +354,15 @@ initial values, and takes a test name and a seed (``Vtb +test=traffic
 the RTL's, and the code model reads the same file. ``make test`` builds both
 binaries and the model self-test once, runs every entry of the test list in
 parallel, prints one line per run with its wall time and ends with the line
-``N passed, M failed``. The runs named in DV_LONG start first. The binaries
-of the second code table and of the minimal build serve few runs, so they
-are compiled at -O0 and -O1, which takes about a seventh and a fifth of the
--O2 build's time. The make variables are listed in the table below.
+``N passed, M failed``. The runs named in DV_LONG start first.
+
+The model's clocked code and the harness are compiled at -O1, the code that
+runs once when a model is built at -O0, and the simulator library at -O2.
+The binary of the second code table serves one short run, so its clocked
+code is compiled at -O0. The full and the minimal build compile the harness
+alike, so with ccache on the path their harness objects go through a cache
+in ``build/ccache`` and are compiled once. The make variables are listed in
+the table below.
 
 ============  ===========  ===================================================
 Variable      Default      Use
@@ -367,6 +372,9 @@ DV_SIM        verilator    ``simulator`` builds the same harness with the
 DV_TESTS      full list    Runs as ``name.seed``
 DV_TIMEOUT    600          Seconds before a run is stopped and counted failed
 DV_JOBS       cores        Parallel builds and runs
+DV_OPT_FAST   -O1          Clocked code and harness (DV_ALT_OPT_FAST for the
+                           second code table, -O0)
+DV_OPT_SLOW   -O0          Code that runs once when a model is built
 DV_LONG       long runs    Runs started ahead of the rest of the list
 DV_BUILD      build/dv     Objects, logs and status files
 DV_TRACE      0            1 adds waveform dumping, and a run given
@@ -1137,8 +1145,11 @@ test list on the full build. It was chosen from the counts of single runs
 on the instrumented build with every checker bound, merged with the counts
 of the unit testbenches. Runs were added cheapest first, by processor time
 for the points still missing, until every unit reached its limit and every
-cover point that a passing run reaches was hit. Every listed run must also
-be in the test list, which the target checks. No test leaves ``make
+cover point that a passing run reaches was hit. A run was then left out when
+the merged counts of the other runs and the unit testbenches hit every point
+that it hit, which took out ``escalation.1``, ``alarm_retrain.1``,
+``rollback_read_phase.1`` and ``update_timeout.1``. Every listed run must
+also be in the test list, which the target checks. No test leaves ``make
 test``, where every run, the soak runs at full length among them, is made
 with every checker bound.
 
@@ -1194,43 +1205,26 @@ report.
 -----------
 
 ``make coverage`` with the list above gives the figures in the table below.
-Every listed run and all 40 unit runs passed. The monitor's branches and
-the lines of the eye scanner and the sequencer would each fall under the
-limit with one point fewer, so a change to the list or the RTL must be
-checked against the report.
+Every listed run and all 41 unit runs passed. The lines of the eye scanner
+and of the sequencer would each fall under the limit with one point fewer,
+so a change to the list or the RTL must be checked against the report.
 
 =======================================  ===================  ==================
 Figure                                   Measured             Target
 =======================================  ===================  ==================
-Lines of the RTL                         97.0%                90%
-Branches of the RTL                      96.1%                90%
-Least unit                               90.0% (monitor       90%
-                                         branches)
-Eye scanner lines and branches           90.9% and 93.8%      90%
-Cover points of every bound checker      27 of 29             all
+Lines of the RTL                         97.1%                90%
+Branches of the RTL                      96.3%                90%
+Least unit                               90.9% (eye scanner   90%
+                                         lines)
+Sequencer lines                          91.1%                90%
+Cover points of every bound checker      29 of 29             all
 Cover points of the test plan            19 of 19             all
 =======================================  ===================  ==================
 
-The monitor checker's ``c_clear_with_event`` (MON_CLEAR in the clock of a
-counted event) and ``c_bucket_saturated`` (a full window bucket) were hit by
-none of the 49 top-level runs measured, so the target fails on them until a
-test reaches them.
-
-The processor time of the parts of the target is listed in the table below,
-measured on a loaded machine. The coverage model's fast path stays at -O1,
-because at -O2 two of its eight fast files alone took more than 25 minutes
-of processor time to compile, against 878 seconds for the whole -O1 build.
-
-=======================================  ====================
-Part                                     Processor time
-=======================================  ====================
-Instrumented build (-O1)                 878 s
-Listed runs (``track_range`` 374 s)      1,128 s
-Unit testbenches, builds and 40 runs     490 s
-=======================================  ====================
-
-With the instrumented model already built, the whole target took 526
-seconds on eight jobs and 1,359 seconds of processor time.
+The coverage model's fast path stays at -O1, because at -O2 two of its eight
+fast files alone took more than 25 minutes of processor time to compile. The
+whole target took 1,700 s of processor time with ``COV_JOBS=2`` on the
+shared machine at a load of 7 to 16.
 
 7 Mutants
 =========
@@ -1248,14 +1242,37 @@ or ``proof`` when the fault is argued equivalent.
 
 ``apply.sh`` copies ``rtl/`` to ``build/mutants/ID``, writes the row's new
 text over its line and runs the named test on a testbench built from the copy.
-Only a failing test kills. A build error, a wall-clock time-out or a line that
-no longer reads as the row's old text gives no verdict, and a row without a
-verdict fails the target. ``prove.sh`` elaborates the original and the mutated
-copy from the top and proves, for every parameter set of the module that holds
-the line, that the outputs are equal in every clock after a first clock in
-reset. Registers without a reset start free on each side. The proof is by PDR,
-so only an unbounded proof from reset counts as equivalent. Only the default
-parameters of the top are elaborated, so a proof row covers the full build.
+Only a failing test kills. A build error, a wall-clock time-out, a line that
+no longer reads as the row's old text or a test that the known failures list
+gives no verdict, and a row without a verdict fails the target. A test that
+fails on the unchanged RTL kills nothing, which is why such a test cannot
+stand for a row.
+
+``prove.sh`` elaborates the original and the mutated copy from the top and
+proves, for every parameter set of the module that holds the line, that the
+outputs are equal in every clock after a first clock in reset. Only the
+default parameters of the top are elaborated, so a proof row covers the full
+build. Each side's elaboration is read once, and every parameter set is
+flattened from it. The two sides of a set share every input in a miter,
+and a check module holds the reset of both low in the first clock and
+asserts their outputs equal in every later clock. Registers without a reset
+start free on each side.
+
+The miter has one clock, so the proof model is written as AIGER with every
+register a latch of that clock, and a register on another clock or edge
+leaves the row without a verdict. Asynchronous resets are rebuilt as logic
+on the register outputs (``async2sync``), and a register without an initial
+value, like every undefined or undriven bit, gets a free input of its own.
+The model must also hold exactly one property and no constraint. ABC then proves it in two steps. Signal correspondence
+(``&scorr``) first merges the signals of the two sides that induction shows
+equal in every reachable state, which leaves the logic that the fault
+reaches. PDR (``pdr -nc``) then proves the output unbounded on what is left,
+and an output that the merge has left without registers is proved by
+``dprove``. Only ABC's status UNSAT counts as equivalent. SAT counts as a
+trace on which the outputs part (kept in ``cex.aiw``), and anything else, an
+undecided or timed-out proof included, gives no verdict. Every run proves
+again from the sources, and no result is kept between runs.
+
 A row that survives fails the target unless ``waivers.tsv`` gives its
 argument. A waived row is known to survive, so ``make mutants`` does not run
 it: it prints the row with its waiver's reason and counts it as waived, not
@@ -1270,25 +1287,34 @@ no longer builds or its line is gone.
 
 ``make mutants`` runs MUTANT_JOBS rows at a time and ends with the line ``N
 killed, P proved equivalent, M survived, K without verdict, W waived, not
-run``. Every row that
-names a test runs the shortest test of the test list that kills it, by its
-run time on the mutated model. The candidates for a row were its former test
-and the shorter tests that reach its unit, each run on the mutated model, and
-only a failing check, a checker assertion or the harness's cycle watchdog
-counted as a kill. A run stopped at the wall-clock limit did not count. Rows
-whose verdict is a proof stay proofs. The rows whose test changed are listed
-in the table below, with the run times measured on a loaded machine. The
-former test's time is that of ``train_accuracy.1`` on row m09, which it
-kills.
+run``. Every row that names a test runs the shortest test of the test list
+that kills it, by its run time on the mutated model. The candidates for a
+row were its former test and the shorter tests that reach its unit, each run
+on the mutated model, and only a failing check, a checker assertion or the
+harness's cycle watchdog counted as a kill. A run stopped at the wall-clock
+limit did not count. Rows whose verdict is a proof stay proofs. The rows
+whose test changed are listed in the table below, with the run times
+measured on a loaded machine. The former test's time is that of
+``train_accuracy.1`` on row m09, which it kills.
 
 =====  ======================  ========  ===========================  ========
 Row    Former test             Time      Test                         Time
 =====  ======================  ========  ===========================  ========
 m08    ``reg_reset.1``         2 s       ``smoke.1``                  1 s
 m15    ``train_accuracy.1``    330 s     ``rollback_read_phase.1``    4 s
+m20    ``cmd_in_training.1``   190 s     ``cmd_in_late_step.1``       44 s
 m22    ``train_accuracy.1``    330 s     ``rollback_read_phase.1``    38 s
+m30    ``aggressor_victim.1``  124 s     ``cmd_in_init_step.1``       16 s
 m32    ``train_accuracy.1``    330 s     ``rollback_read_phase.1``    65 s
 =====  ======================  ========  ===========================  ========
+
+Row m20 holds the drain counter of an abandoned training step, so training
+never resumes. The directed test ``cmd_in_late_step.1`` was added for it. It
+issues the controller RDs of ``cmd_in_training`` in the threshold step only,
+which the unchanged RTL passes, and fails when training has not completed
+100,000 clocks later. On row m30 the pattern engine writes 0 to mode
+register 0 in place of the aggressor seed, which the DRAM model flags in the
+first training step of any test.
 
 A mutated model is compiled at -O0, because the build of a row costs more
 than the short tests that now kill most rows. Before the rows start, the
@@ -1297,22 +1323,23 @@ the rows that build the slice wait for it on a lock while the first proofs
 run. The generated model is compiled one file per object, not in
 concatenated groups, and every object goes through a compiler cache in
 ``build/mutants/ccache``, which keys on the preprocessed source and the
-flags. A one-line fault changes at most two of the generated files, so a
-row compiles only those and spends the rest of its build in Verilator and
-the link (65 s of processor time against 256 s for a build with an empty
-cache). The cache sits inside ``build/``, so a clean clone with an empty
-home folder fills it in the same run. The original side of the proofs is
-elaborated once, by the first proof row, while the others wait on a lock.
-The rows named in MUTANT_FIRST start first, because their proofs or runs are
-the longest. The scripts' environment variables are listed in the table below.
+flags. The cache sits inside ``build/``, so a clean clone with an empty home
+folder fills it in the same run. A one-line fault can still change most of
+the generated files, so a row may compile most objects again (40 of 60 on
+row m30, after row m20 had filled the cache).
+
+The original side of the proofs is elaborated once, by the first proof row,
+while the others wait on a lock. The rows named in MUTANT_FIRST start first,
+because their proofs or runs are the longest. The scripts' environment
+variables are listed in the table below.
 
 ======================  ==========================  ================================
 Variable                Default                     Use
 ======================  ==========================  ================================
 MUTANT_JOBS             4                           Rows run at the same time
                                                     (CI sets it from the cores)
-MUTANT_FIRST            m14 m19 m30 m25 m09 m27     Rows started ahead of the table
-                        m02 m10 m12                 order
+MUTANT_FIRST            m19 m14 m28 m30 m27 m02     Rows started ahead of the table
+                        m20 m22 m12 m31             order
 MUTANT_TIMEOUT          1800                        Seconds before a row's run is
                                                     stopped without a verdict
 MUTANT_PROOF_TIMEOUT    3600                        Seconds before the proof of
@@ -1367,24 +1394,41 @@ runs of DV_LONG and COV_LONG start first, and within the mutant lane the rows
 of MUTANT_FIRST do.
 
 The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
-.ci/run``), and aims at 30 minutes on eight. The table below gives each
-target of one clean-clone run on eight cores with an empty HOME.
+.ci/run``), and aims at 30 minutes on eight. The processor time of each
+target is listed in the table below. The first column is the CI run of the
+previous revision on six cores with an empty HOME. The second was measured
+one target at a time on the shared eight-core machine at a load of 7 to 23,
+which raises the processor time of the same work. Lint, elab and formal are
+unchanged and were not measured again.
 
-==========================  ====================  ====================
-Target                      Processor time        Wall time
-==========================  ====================  ====================
-``make lint``               88 s                  98 s
-``make elab``               6 s                   7 s
-``make test``               3,461 s               1,229 s
-``make coverage``           2,037 s               1,055 s
-``make mutants``            4,159 s               1,372 s
-``make formal``             149 s                 67 s
-All targets                 9,900 s               1,372 s
-==========================  ====================  ====================
+==========================  ====================  ================================
+Target                      Previous revision     This revision
+==========================  ====================  ================================
+``make lint``               73 s                  unchanged
+``make elab``               4 s                   unchanged
+``make test``               2,489 s               2,189 s (``DV_JOBS=2``)
+``make coverage``           1,635 s               1,700 s (``COV_JOBS=2``)
+``make mutants``            4,463 s               not measured as a whole
+``make formal``             79 s                  unchanged
+All targets                 8,743 s               not measured as a whole
+==========================  ====================  ================================
 
-Two cores need at least 4,950 seconds for that work, which is over the
-75-minute limit, and no run on two cores was made. The mutant rows are the
-largest share, and their equivalence proofs the largest part of it.
+The test and coverage figures of this revision were taken under load, so
+they do not show the saving of the -O1 model and of the four runs that left
+the coverage list. The mutant rows save the most. The proof of row m14 took
+about 2,000 s of processor time in the previous revision's CI run, and 223 s
+with signal correspondence before PDR (``dv/mutants/prove.sh m14``, at a
+load of about 20). The proof rows are listed in the table below, each
+measured by ``dv/mutants/prove.sh`` at a load of 15 to 23.
+
+=====  ======================  ==================  ==================
+Row    Verdict                 Parameter sets      Processor time
+=====  ======================  ==================  ==================
+m14    equivalent              2                   223 s
+m19    equivalent              35                  260 s
+m28    equivalent              1                   67 s
+m31    equivalent              1                   71 s
+=====  ======================  ==================  ==================
 
 The summary gives each target's verdict, its wall time and its processor time,
 which is the user and system time of every process that the target waited for.
