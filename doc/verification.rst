@@ -1396,30 +1396,27 @@ of MUTANT_FIRST do.
 The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
 .ci/run``), and aims at 30 minutes on eight. The processor time of each
 target is listed in the table below. The first column is the CI run of the
-previous revision on six cores with an empty HOME. The second was measured
-one target at a time on the shared eight-core machine at a load of 7 to 23,
-which raises the processor time of the same work. Lint, elab and formal are
-unchanged and were not measured again.
+previous revision on six cores, the second the CI run of this revision on
+two (``taskset -c 0,1 bash .ci/run``), both from a clean clone with an empty
+HOME. The two-core run ended in 2,921 s with every target passed.
 
 ==========================  ====================  ================================
-Target                      Previous revision     This revision
+Target                      Previous revision     This revision, two cores
 ==========================  ====================  ================================
-``make lint``               73 s                  unchanged
-``make elab``               4 s                   unchanged
-``make test``               2,489 s               2,189 s (``DV_JOBS=2``)
-``make coverage``           1,635 s               1,700 s (``COV_JOBS=2``)
-``make mutants``            4,463 s               not measured as a whole
-``make formal``             79 s                  unchanged
-All targets                 8,743 s               not measured as a whole
+``make lint``               73 s                  95 s
+``make elab``               4 s                   4 s
+``make test``               2,489 s               1,919 s
+``make coverage``           1,635 s               1,542 s
+``make mutants``            4,463 s               2,198 s
+``make formal``             79 s                  71 s
+All targets                 8,743 s               5,829 s
 ==========================  ====================  ================================
 
-The test and coverage figures of this revision were taken under load, so
-they do not show the saving of the -O1 model and of the four runs that left
-the coverage list. The mutant rows save the most. The proof of row m14 took
-about 2,000 s of processor time in the previous revision's CI run, and 223 s
-with signal correspondence before PDR (``dv/mutants/prove.sh m14``, at a
-load of about 20). The proof rows are listed in the table below, each
-measured by ``dv/mutants/prove.sh`` at a load of 15 to 23.
+The mutant rows save the most. The proof of row m14 took about 2,000 s of
+processor time in the previous revision's CI run, and 223 s with signal
+correspondence before PDR (``dv/mutants/prove.sh m14``, at a load of about
+20). The proof rows are listed in the table below, each measured by
+``dv/mutants/prove.sh`` at a load of 15 to 23.
 
 =====  ======================  ==================  ==================
 Row    Verdict                 Parameter sets      Processor time
