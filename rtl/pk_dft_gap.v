@@ -637,7 +637,10 @@ module pk_dft_gap (
   assign do_loop       = do_loop_q;
   assign mode_loop     = mode_cur_q == PK_PM_LOOP;
 
-  assign dft_cmd_valid = (state_q == ST_ISSUE) && own;
+  // Valid leaves out own, so no path runs from an input to an output. In
+  // the clock in which the bus is taken away, the sequencer takes no
+  // command from the tracker, and the abort returns it to idle in the next.
+  assign dft_cmd_valid = (state_q == ST_ISSUE);
   assign dft_cmd_op    = iss_op_q;
   assign dft_pat_valid = pat_valid_q;
   assign dft_pat_mode  = pat_mode_q;

@@ -82,12 +82,12 @@ module pk_dft_lane #(
     output reg        sh_we_txph,
 
     // Verify and status
-    output reg  rollback,
-    output reg  tx_changed,
-    output wire clamp,
-    output wire limit,
-    output reg  clamp_evt,
-    output reg  limit_evt
+    output reg rollback,
+    output reg tx_changed,
+    output reg clamp,
+    output reg limit,
+    output reg clamp_evt,
+    output reg limit_evt
 );
 
   `include "pk_defs.vh"
@@ -809,7 +809,19 @@ module pk_dft_lane #(
     end
   end
 
-  assign clamp = (clamp_q != {PAR_N{1'b0}}) && !dead;
-  assign limit = (limit_q != {PAR_N{1'b0}}) && !dead;
+  // ==========================================================================
+  // Status flags
+  // ==========================================================================
+  // The flags are registered after the dead mask, so the mask input reaches
+  // no output of the tracker in its own clock.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clamp <= 1'b0;
+      limit <= 1'b0;
+    end else begin
+      clamp <= (clamp_q != {PAR_N{1'b0}}) && !dead;
+      limit <= (limit_q != {PAR_N{1'b0}}) && !dead;
+    end
+  end
 
 endmodule
