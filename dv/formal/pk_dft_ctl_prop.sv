@@ -175,6 +175,15 @@ module pk_dft_ctl_prop (
     end
   end
 
+  // Ownership and hand-back of the clock before
+  logic own_q;
+  logic done_q;
+
+  always_ff @(posedge clk) begin
+    own_q  <= own;
+    done_q <= dft_gap_done;
+  end
+
   // From a retrain grant up to the next tracked gap
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -224,8 +233,9 @@ module pk_dft_ctl_prop (
       // the bus from it.
       a_release : assert (!(own && seq_gap_left == 16'd1 && !dft_gap_done));
 
-      // No command once the gap is handed back
-      a_cmd_owned : assert (!dft_cmd_valid || own);
+      // No command from the clock of the hand-back on. One may still be
+      // offered in the clock in which the bus is taken away.
+      a_cmd_owned : assert (!dft_cmd_valid || (own_q && !done_q && !dft_gap_done));
 
       // No step measured before a retrain grant is posted after it, and
       // the first gap after the grant starts with nothing pending

@@ -19,9 +19,11 @@ module pk_dft_ctl_prop_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       own && seq_gap_active && seq_gap_left == 16'd1 && !dft_gap_done |=> seq_gap_left != 16'd0);
 
-  // No command once the gap is handed back
+  // No command from the clock of the hand-back on. One may still be offered
+  // in the clock in which the bus is taken away.
   a_cmd_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) dft_cmd_valid |-> own);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dft_cmd_valid |-> !dft_gap_done && $past(own && !dft_gap_done));
 
 endmodule
 

@@ -94,7 +94,9 @@ module pk_dft_chk (
       (dft_cmd_valid && $stable(dft_cmd_op) && $stable(dft_cmd_addr)) || quit
   );
 
-  a_cmd_own: assert property (dft_cmd_valid |-> own);
+  // A command may still be offered in the clock in which the bus is taken
+  // away, where the sequencer takes none, but never from the hand-back on
+  a_cmd_own: assert property (dft_cmd_valid |-> !dft_gap_done && $past(own && !dft_gap_done));
 
   a_cmd_op: assert property (
       dft_cmd_valid |-> (dft_cmd_op == PK_OP_RDTR) || (dft_cmd_op == PK_OP_WRTR)
@@ -368,7 +370,12 @@ module pk_dft_lane_chk (
     input logic [ 3:0] ref_ok,
     input logic [35:0] refs,
     input logic [ 7:0] base_rx,
-    input logic [ 7:0] base_tx
+    input logic [ 7:0] base_tx,
+    input logic        dead,
+    input logic [ 3:0] clamp_state,
+    input logic [ 3:0] limit_state,
+    input logic        clamp,
+    input logic        limit
 );
 
 `include "pk_defs.vh"
@@ -415,6 +422,11 @@ module pk_dft_lane_chk (
 
   a_lo_step_vote_down: assert property (lo_step[0] |-> $past(lo_vote_down));
 
+  // Status flags follow the lane's state and dead mask by one clock
+  a_clamp_flag: assert property (clamp == $past((clamp_state != 4'd0) && !dead));
+
+  a_limit_flag: assert property (limit == $past((limit_state != 4'd0) && !dead));
+
 endmodule
 
 bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
@@ -446,7 +458,12 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .ref_ok     (ref_ok_q),
     .refs       (ref_q),
     .base_rx    (base_rx_q),
-    .base_tx    (base_tx_q)
+    .base_tx    (base_tx_q),
+    .dead       (dead),
+    .clamp_state(clamp_q),
+    .limit_state(limit_q),
+    .clamp      (clamp),
+    .limit      (limit)
 );
 
 // ============================================================================
