@@ -2,16 +2,19 @@
 # ============================================================================
 # draw.sh : draw RTL lines and faults into the mutant table
 # ============================================================================
-# Usage: dv/mutants/draw.sh [COUNT]
+# Usage: dv/mutants/draw.sh [COUNT [FILE:LINE ...]]
 #
 # Draws COUNT lines (30 by default), half of them control and half data,
 # from the unit files of rtl/pk_slice.f, and appends one row per line to
 # dv/mutants/mutants.tsv. Lines already in the table are never drawn again.
+# Lines given after COUNT (rtl/pk_seq.v:480) restrict the draw to
+# those lines, so that an RTL change can draw rows on its own lines.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 count=${1:-30}
+shift $(($# > 0 ? 1 : 0))
 file_list=rtl/pk_slice.f
 table=dv/mutants/mutants.tsv
 seed_file=dv/mutants/seed
@@ -26,6 +29,15 @@ done
 seed=$(tr -d '\n' < "$seed_file")
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
+
+# Lines that the draw is restricted to, if any
+: > "$work/only"
+for place in "$@"; do
+  case $place in
+    rtl/*.v:[1-9]*) echo "$place" >> "$work/only" ;;
+    *) echo "draw.sh: $place is not FILE:LINE of a unit file" >&2; exit 2 ;;
+  esac
+done
 
 # ----------------------------------------------------------------------------
 # Random stream
@@ -293,8 +305,9 @@ draw_class() {
   local class=$1 want=$2
   awk -F'\t' -v class="$class" '
     FILENAME == ARGV[1] { skip[$0] = 1; next }
-    $1 == class && !(($2 ":" $3) in skip)
-  ' "$work/taken" "$work/candidates" > "$work/pool.$class"
+    FILENAME == ARGV[2] { only[$0] = 1; restricted = 1; next }
+    $1 == class && !(($2 ":" $3) in skip) && (!restricted || (($2 ":" $3) in only))
+  ' "$work/taken" "$work/only" "$work/candidates" > "$work/pool.$class"
   local have
   have=$(wc -l < "$work/pool.$class")
   if [ "$have" -lt "$want" ]; then
