@@ -384,6 +384,16 @@ fall in the clock that ends the gap, and it is then posted with the pending
 steps. The burst results are registered where they enter the tracker,
 because their valid strobe reaches the sums of every lane.
 
+No output of the tracker depends on an input of the same clock, so a layout
+of the unit alone has no path from port to port. Each lane registers its
+clamp and limit flags (``dft_clamp``, ``dft_limit``) after the dead mask.
+A flag therefore rises one clock after the CLAMP or LIMIT event of its lane,
+and falls one clock after ``seq_lane_dead`` marks the lane dead.
+``dft_cmd_valid`` is not gated by ``own``, so it may still be high in the
+clock in which the sequencer takes the bus away. The sequencer takes
+commands from the owner only and ignores it, and the tracker is back in idle
+in the next clock.
+
 Commands are timed from the programmed CMD_DELAY, RL and WL. A read is
 sampled from CMD_DELAY + RL - 1 clocks after its issue and a write leaves the
 TX register CMD_DELAY + WL - 1 clocks after it, and the AFE code follows a

@@ -680,7 +680,9 @@ a_release           In every gap that it owns, the tracker pulses
                     ``dft_gap_done`` no later than the clock in which
                     ``seq_gap_left`` is 1, so the sequencer never has to take
                     the bus back at the gap's end
-a_cmd_owned         The tracker offers a command only while it owns the gap
+a_cmd_owned         The tracker offers a command only after a clock in which
+                    it owned the gap and did not hand it back, and never in
+                    the clock of the hand-back
 a_retrain_post      Nothing is posted from a retrain grant up to the next
                     tracked gap
 a_retrain_drop      The first tracked gap after a retrain grant starts with
@@ -917,7 +919,7 @@ win_bucket_order     Closed buckets shift the wrong way            3      a_buck
 win_bucket_wraps     Bucket in progress wraps instead of           4      a_bucket_current
                      saturating
 dft_late_release     Gap end seen at 1 clock left instead of 5     12     a_release
-dft_cmd_unowned      Command offered without ownership             7      a_cmd_owned
+dft_cmd_unowned      Command offered after the hand-back           10     a_cmd_owned
 dft_retrain_held     Retrain grant keeps held steps                65     a_retrain_drop
 dft_retrain_post     Gap ending in the grant clock posts           12     a_retrain_post
 dft_retrain_forget   Lanes never told to forget                    2      a_disable_forget
@@ -1236,7 +1238,9 @@ The mutant table ``dv/mutants/mutants.tsv`` holds single-line faults of the
 unit files, each a test bug that the suite must catch. ``draw.sh`` draws the
 lines from a committed seed, half of them control and half data, and applies
 one fault operator to each (an inverted condition, a swapped operator or
-constant, a bound or index off by one, or a dropped reset assignment). A row
+constant, a bound or index off by one, or a dropped reset assignment). Lines
+given to ``draw.sh`` after the count (``rtl/pk_dft_lane.v:819``) restrict the
+draw to them, so an RTL change draws its rows on its own lines. A row
 names the test that kills it, a unit testbench test as ``unit/UNIT:TEST``,
 or ``proof`` when the fault is argued equivalent.
 
