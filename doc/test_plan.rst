@@ -570,6 +570,14 @@ track_rl16           1       RL 16 and tRFC 160. The controller's first burst  F
                              samples or words meet are the settings before
                              the REF or the live ones after it, never a
                              probe, in gaps where those lanes were probed.
+track_flags_reset    1       Restore with one lane's upper threshold at code   Section 9.2
+                             122 and another lane's read phase 12 steps off
+                             its centre, edges on those two parameters only,
+                             D_FLOOR 15 and RANGE 0. The limit flag of the
+                             first lane, the clamp flag of the second and no
+                             other, their LANE_STAT bits and both
+                             interrupts, then a reset with both flags set.
+                             Every flag reads zero after the reset.
 rollback_read_phase  1       A read phase outside the eye swapped in alone by  Section 5.3
                              an override, once late and once early. The
                              first refresh gap after the swap rolls the lane

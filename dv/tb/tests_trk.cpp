@@ -825,6 +825,84 @@ int test_track_rl16(const TestArgs& args) {
   return b.h.errors();
 }
 
+// ============================================================================
+// track_flags_reset
+// ============================================================================
+// The slice is restored with one lane's upper threshold 5 codes from code
+// 127 and another lane's read phase 12 steps off its eye centre, at D_FLOOR
+// 15 and RANGE 0, with edges on those two parameters only. The first lane
+// must raise its limit flag and the second its clamp flag, and no other lane
+// either. The slice is then reset with both flags set, and both must read
+// zero afterwards. The tracker checker compares each flag with the lane's
+// state in every clock from the first one out of reset.
+int test_track_flags_reset(const TestArgs& args) {
+  const char* test = "track_flags_reset";
+  Bench       b(args);
+  Channel&    ch    = channel(b);
+  const int   up    = static_cast<int>(args.seed % kDqLanes);
+  const int   off   = (up + 5) % kDqLanes;
+  const int   gate  = b.h.default_gate();
+  const int   shift = 12;
+
+  b.h.reset();
+  b.h.program_timing();
+  apb(b).wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  apb(b).wr(PK_REG_TRACK, PK_TRACK(1, 1, 3, 15, 0));
+
+  // Settings at the channel's centres but for the two lanes
+  std::array<LaneRestore, kRxLanes> lanes = b.h.analytic_restore(gate);
+  lanes[up].upper       = 122;
+  lanes[off].read_phase += shift;
+  const int half        = static_cast<int>(std::lround(ch.rx_eye(off).width_ui() * 32.0));
+  apb(b).lane_wr(up, PK_LN_EDGE_THR, PK_LN_EDGE_THR_V(117, 127, 0, 0));
+  apb(b).lane_wr(off, PK_LN_EDGE_RX,
+                 PK_LN_EDGE_RX_V(lanes[off].read_phase - half, lanes[off].read_phase + half));
+  b.h.restore(lanes, gate);
+  b.h.note("%s: lane %d upper threshold %d, lane %d read phase %d with edges %d apart, centre "
+           "%.1f",
+           test, up, lanes[up].upper, off, lanes[off].read_phase, 2 * half,
+           ch.read_phase_centre(off, b.h.timing().rl, gate));
+
+  // Both flags from the first gaps that probe the two parameters
+  uint32_t      clamp = 0, limit = 0;
+  const int64_t start = b.now();
+  while (b.now() < start + 30000) {
+    b.h.run(200);
+    clamp = apb(b).rd(PK_REG_LANE_CLAMP);
+    limit = apb(b).rd(PK_REG_LANE_LIMIT);
+    if (((clamp >> off) & 1u) && ((limit >> up) & 1u)) break;
+  }
+  uint32_t irq      = apb(b).rd(PK_REG_IRQ_STATUS);
+  uint32_t stat_up  = apb(b).lane_rd(up, PK_LN_LANE_STAT);
+  uint32_t stat_off = apb(b).lane_rd(off, PK_LN_LANE_STAT);
+  b.h.note("%s: LANE_CLAMP 0x%05x, LANE_LIMIT 0x%05x, IRQ_STATUS 0x%03x after %lld clocks", test,
+           clamp, limit, irq, static_cast<long long>(b.now() - start));
+  b.h.check(clamp == (1u << off), "%s: LANE_CLAMP 0x%05x, expected lane %d only", test, clamp,
+            off);
+  b.h.check(limit == (1u << up), "%s: LANE_LIMIT 0x%05x, expected lane %d only", test, limit, up);
+  b.h.check((stat_up & PK_LN_STAT_LIMIT) && (stat_off & PK_LN_STAT_CLAMP),
+            "%s: LANE_STAT 0x%03x of lane %d and 0x%03x of lane %d without their flags", test,
+            stat_up, up, stat_off, off);
+  b.h.check((irq & (PK_IRQ_CLAMP | PK_IRQ_LIMIT)) == (PK_IRQ_CLAMP | PK_IRQ_LIMIT),
+            "%s: IRQ_STATUS 0x%03x without CLAMP and LIMIT", test, irq);
+
+  // Reset with both flags set
+  b.h.reset();
+  clamp = apb(b).rd(PK_REG_LANE_CLAMP);
+  limit = apb(b).rd(PK_REG_LANE_LIMIT);
+  b.h.check(clamp == 0 && limit == 0, "%s: LANE_CLAMP 0x%05x, LANE_LIMIT 0x%05x after the reset",
+            test, clamp, limit);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t stat = apb(b).lane_rd(lane, PK_LN_LANE_STAT);
+    b.h.check(!(stat & (PK_LN_STAT_CLAMP | PK_LN_STAT_LIMIT)),
+              "%s: lane %d LANE_STAT 0x%03x with a tracker flag after the reset", test, lane, stat);
+  }
+  irq = apb(b).rd(PK_REG_IRQ_STATUS);
+  b.h.check(irq == 0, "%s: IRQ_STATUS 0x%03x after the reset", test, irq);
+  b.h.finish();
+  return b.h.errors();
+}
+
 }  // namespace
 
 const std::vector<TestInfo>& trk_tests() {
@@ -837,6 +915,7 @@ const std::vector<TestInfo>& trk_tests() {
       {"track_wrap", test_track_wrap, false},
       {"track_gap_step", test_track_gap_step, false},
       {"track_rl16", test_track_rl16, false},
+      {"track_flags_reset", test_track_flags_reset, false},
   };
   return list;
 }

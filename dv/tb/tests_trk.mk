@@ -9,4 +9,5 @@ DV_TESTS_TRK := \
   track_range.1 \
   track_wrap.1 \
   track_gap_step.1 \
-  track_rl16.1
+  track_rl16.1 \
+  track_flags_reset.1
