@@ -301,6 +301,24 @@ monitor_saturate       1      BUCKET_LOG2 10, both alarm levels 0xFFFF,         
                               exactly the events from one burst on, the same
                               burst for every counter and at the same distance
                               from the write in each of the three clears.
+monitor_ends           1      RETRAIN_LIMIT 0, BUCKET_LOG2 8. Both alarm        Target 4
+                              levels 0 with no event: every bit of ALARMS and
+                              the LANE_STAT alarms, the ALARM and ESCALATION
+                              interrupts and retrain state 3. With ALARM_EN 0
+                              no alarm, and state 0 after one window with no
+                              alarm. Then both levels 0xFFFF and every pair of
+                              every lane illegal in back-to-back reads that
+                              return within one bucket, so the slice bucket
+                              passes 0xFFFF, with MON_CLEAR written among
+                              them. Each ILLEGAL restarts at one burst, the
+                              same on every lane, and each CRC_RD at a burst
+                              returned within 4 clocks plus the read pipeline
+                              of the write. Random illegal pairs, EDC changes
+                              and write CRC failures for 18 buckets after it,
+                              with every WINDOW, SLICE_WINDOW, ALARMS and
+                              exact counter equal to the reference in each
+                              bucket, while the saturated bucket is in the
+                              window and after it has left.
 alarm_retrain          1      LANE_ALARM 8, then SLICE_ALARM 24 over all        Target 4
                               lanes. Retrain request (type 1) within 1,024
                               clocks of the crossing, ALARMS, LANE_STAT and

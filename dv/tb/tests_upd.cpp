@@ -1630,6 +1630,20 @@ bool wait_quiet(Bench& b, const char* test) {
   return b.h.check(quiet, "%s: reads not drained", test);
 }
 
+// Bursts from which a counter left by a clear can have counted, latest first
+using BurstCount = std::function<uint32_t(const BurstEvents&)>;
+
+std::vector<int> restart_cuts(const std::vector<BurstEvents>& bursts, const BurstCount& events,
+                              uint32_t value) {
+  std::vector<int> cuts;
+  uint32_t         suffix = 0;
+  for (int n = static_cast<int>(bursts.size()) - 1; n >= 0; --n) {
+    suffix += events(bursts[static_cast<size_t>(n)]);
+    if (suffix == value) cuts.push_back(n);
+  }
+  return cuts;
+}
+
 int test_monitor_saturate(const TestArgs& args) {
   const char*    test             = "monitor_saturate";
   const int      group            = static_cast<int>(args.seed % kGroups);
@@ -1767,18 +1781,8 @@ int test_monitor_saturate(const TestArgs& args) {
     // CRC failure is known only at the end of its burst, so the CRC counters
     // may cut at another burst than the illegal-pair counters, but each kind
     // keeps its distance from the write.
-    using Events = std::function<uint32_t(const BurstEvents&)>;
-    auto cuts_of = [&](const Events& events, uint32_t value) {
-      std::vector<int> cuts;
-      uint32_t         suffix = 0;
-      for (int n = static_cast<int>(bursts.size()); n >= 0; --n) {
-        if (n < static_cast<int>(bursts.size())) suffix += events(bursts[static_cast<size_t>(n)]);
-        if (suffix == value && n < static_cast<int>(bursts.size())) cuts.push_back(n);
-      }
-      return cuts;
-    };
-    auto check_cut = [&](const char* name, uint32_t value, const Events& events, int kind) {
-      std::vector<int> cuts = cuts_of(events, value);
+    auto check_cut = [&](const char* name, uint32_t value, const BurstCount& events, int kind) {
+      std::vector<int> cuts = restart_cuts(bursts, events, value);
       if (!b.h.check(!cuts.empty(), "%s: clear %d, %s %u is the count of no run of bursts up to "
                      "the last", test, sweep, name, value)) {
         return -1;
@@ -1850,6 +1854,217 @@ int test_monitor_saturate(const TestArgs& args) {
             "%s: %llu of %llu injected reads compared with the codec model", test,
             static_cast<unsigned long long>(b.inject.reads_compared),
             static_cast<unsigned long long>(b.inject.reads_injected));
+  report_traffic(b, test);
+  b.h.note("%s: %llu clocks", test, static_cast<unsigned long long>(b.h.now()));
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// monitor_ends
+// ============================================================================
+// Alarm levels at 0 and 0xFFFF, then a slice bucket filled past 0xFFFF that
+// leaves the window while illegal pairs and CRC failures keep arriving. The
+// window registers follow the reference throughout, so the saturated bucket
+// must leave exactly the count of the other fifteen behind it.
+
+// ALARMS and every lane's LANE_STAT alarm bit against the reference
+void check_alarm_bits(Bench& b, const char* test, const char* when) {
+  b.ref.advance(b.now() - 1);
+  const uint32_t want   = b.ref.window().alarms();
+  const uint32_t alarms = b.apb().rd(PK_REG_ALARMS);
+  b.h.check(alarms == want, "%s: %s, ALARMS 0x%05x, reference 0x%05x", test, when, alarms, want);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    bool raised = (b.apb().lane_rd(lane, PK_LN_LANE_STAT) & PK_LN_STAT_ALARM) != 0;
+    bool wanted = ((want >> lane) & 1u) != 0;
+    b.h.check(raised == wanted, "%s: %s, lane %d LANE_STAT alarm %d, reference %d", test, when,
+              lane, raised, wanted);
+  }
+}
+
+int test_monitor_ends(const TestArgs& args) {
+  const char*    test         = "monitor_ends";
+  const int      kLog2        = 8;
+  const uint32_t kMax         = 0xFFFFu;
+  const int      kStreamReads = 300;
+  const int64_t  kMargin      = 8;
+  Bench          b(args);
+  bring_up(b);
+  Controller&        ctrl   = b.ctrl();
+  const SliceTiming& timing = b.h.timing();
+
+  // The first alarm crossing stops escalation, so no retrain clears the windows
+  b.apb().wr(PK_REG_RETRAIN, 0);
+  for (int n = 0; n < 16; ++n) ctrl.write(static_cast<uint32_t>(n) * 64u, ctrl.random_burst());
+  ctrl.drain();
+  b.h.run(ctrl.config().hazard);
+  check_clean_link(b, test);
+  clear_irq(b);
+
+  // --------------------------------------------------------------------------
+  // Levels at zero
+  // --------------------------------------------------------------------------
+  set_monitor(b, kLog2, 0, 0);
+  b.h.run(16);
+  check_alarm_bits(b, test, "levels 0");
+  uint32_t irq = irq_status(b);
+  b.h.check((irq & PK_IRQ_ALARM) && (irq & PK_IRQ_ESCALATION),
+            "%s: levels 0, IRQ_STATUS 0x%03x without ALARM and ESCALATION", test, irq);
+  int state = retrain_state(b);
+  b.h.check(state == 3, "%s: levels 0, retrain state %d, escalation stopped is 3", test, state);
+
+  set_monitor(b, kLog2, 0, 0, false);
+  b.h.run(16);
+  check_alarm_bits(b, test, "levels 0, ALARM_EN 0");
+  const int64_t quiet_from = b.now();
+
+  // --------------------------------------------------------------------------
+  // Bucket phase at the maximum levels
+  // --------------------------------------------------------------------------
+  set_monitor(b, kLog2, kMax, kMax);
+  const int64_t bucket     = b.ref.bucket();
+  ctrl.config().traffic    = true;
+  ctrl.config().read_share = 0.6;
+  calibrate_phase(b, static_cast<int>(args.seed % kRxLanes), test);
+
+  // A clear window restarts escalation
+  b.h.run_until([&] { return b.now() >= quiet_from + 17 * bucket; },
+                static_cast<uint64_t>(17 * bucket));
+  state = retrain_state(b);
+  b.h.check(state == 0, "%s: retrain state %d after a window with no alarm, expected 0", test,
+            state);
+  mon_clear(b, test);
+  check_exact(b, test);
+  check_windows_exact(b, test);
+
+  // --------------------------------------------------------------------------
+  // One saturated slice bucket, cleared counters among its events
+  // --------------------------------------------------------------------------
+  // Every pair of every lane is illegal in back-to-back reads that return
+  // inside one bucket. The bucket takes up to 240 of them, and 183 pass
+  // 0xFFFF slice events on their illegal pairs alone.
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  wait_quiet(b, test);
+  clear_irq(b);
+  const int64_t lead = ctrl.rdlat() + 1;
+  bool          room = b.h.run_until(
+      [&] {
+        if (b.watch.ctrl_refs.empty()) return false;
+        int64_t ref  = b.watch.ctrl_refs.back();
+        int64_t into = b.ref.into_bucket(b.now() + lead);
+        return b.now() > ref + timing.trfc + 8 && b.now() + kStreamReads + 64 < ref + timing.trefi &&
+               into >= bucket - 24 && into < bucket - 16;
+      },
+      static_cast<uint64_t>(4 * timing.trefi));
+  if (!b.h.check(room, "%s: no bucket inside a refresh interval for %d reads", test, kStreamReads)) {
+    b.h.finish();
+    return b.h.errors();
+  }
+  const int64_t target = b.now() + lead - b.ref.into_bucket(b.now() + lead) + bucket;
+
+  std::vector<BurstEvents> bursts;
+  bursts.reserve(kStreamReads);
+  plan_bursts(b, bursts, [&b, target, bucket, kMargin](int, size_t) {
+    int64_t event = b.inject.read_event(b.now());
+    return event >= target + kMargin && event < target + bucket - kMargin ? kPairs : 0;
+  });
+  queue_reads(b, kStreamReads);
+  b.h.run_until([&] { return !bursts.empty() && b.now() >= bursts.front().clock + 96; }, 600);
+  b.apb().wr(PK_REG_CTRL, PK_CTRL_MON_CLEAR);
+  const int64_t write = b.now() - 1;
+  wait_quiet(b, test);
+  b.inject.read_plan = nullptr;
+
+  bool back_to_back = !bursts.empty() && bursts.front().clock >= target + kMargin &&
+                      bursts.back().clock < target + bucket - kMargin;
+  uint64_t slice_events = 0;
+  for (size_t n = 0; n < bursts.size(); ++n) {
+    if (n > 0) back_to_back = back_to_back && bursts[n].clock == bursts[n - 1].clock + 1;
+    for (int lane = 0; lane < kRxLanes; ++lane) slice_events += bursts[n].illegal[lane];
+    for (int g = 0; g < kGroups; ++g) slice_events += bursts[n].crc_fail[g] ? 1 : 0;
+  }
+  b.h.note("%s: %zu bursts of every pair illegal from clock %lld, %llu slice events in the bucket "
+           "from %lld, MON_CLEAR at %lld",
+           test, bursts.size(), static_cast<long long>(bursts.empty() ? -1 : bursts.front().clock),
+           static_cast<unsigned long long>(slice_events), static_cast<long long>(target),
+           static_cast<long long>(write));
+  b.h.check(back_to_back && slice_events > kMax,
+            "%s: %zu bursts, %llu slice events, not back to back in one bucket past 0x%x", test,
+            bursts.size(), static_cast<unsigned long long>(slice_events), kMax);
+
+  // Each count restarts with the events of one burst returned 0 to 4 + pipeline
+  // clocks after the write, the same burst on every lane
+  const int64_t pipeline = ctrl.rdlat() - timing.dfi_to_dram() - timing.rl;
+  ExactCounts   seen     = read_exact(b);
+  auto restart = [&](const char* name, uint32_t value, const BurstCount& events) {
+    for (int cut : restart_cuts(bursts, events, value)) {
+      int64_t offset = bursts[static_cast<size_t>(cut)].clock - write;
+      if (offset >= 0 && offset <= 4 + pipeline) return cut;
+    }
+    b.h.fail("%s: %s %u after MON_CLEAR at %lld is the count of no run of bursts from 0 to %lld "
+             "clocks after it",
+             test, name, value, static_cast<long long>(write), static_cast<long long>(4 + pipeline));
+    return -1;
+  };
+  int lane_cut = -1;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    char name[32];
+    std::snprintf(name, sizeof name, "lane %d ILLEGAL", lane);
+    int cut = restart(name, seen.illegal[lane], [lane](const BurstEvents& e) {
+      return static_cast<uint32_t>(e.illegal[lane]);
+    });
+    if (cut < 0) continue;
+    if (lane_cut < 0) lane_cut = cut;
+    b.h.check(cut == lane_cut, "%s: lane %d ILLEGAL restarts at burst %d, another lane at %d", test,
+              lane, cut, lane_cut);
+  }
+  for (int g = 0; g < kGroups; ++g) {
+    char name[32];
+    std::snprintf(name, sizeof name, "CRC_RD%d", g);
+    restart(name, seen.crc_read[g], [g](const BurstEvents& e) { return e.crc_fail[g] ? 1u : 0u; });
+    b.h.check(seen.crc_write[g] == 0, "%s: CRC_WR%d %u with no write CRC corrupted", test, g,
+              seen.crc_write[g]);
+  }
+  mon_clear(b, test);
+  check_exact(b, test);
+
+  // Slice window and alarm at the maximum
+  check_windows_exact(b, test);
+  irq   = irq_status(b);
+  state = retrain_state(b);
+  b.h.check((irq & PK_IRQ_ALARM) && (irq & PK_IRQ_ESCALATION),
+            "%s: saturated, IRQ_STATUS 0x%03x without ALARM and ESCALATION", test, irq);
+  b.h.check(state == 3, "%s: saturated, retrain state %d, escalation stopped is 3", test, state);
+
+  // --------------------------------------------------------------------------
+  // Roll-over
+  // --------------------------------------------------------------------------
+  ctrl.config().traffic = true;
+  int saturated = 0, after = 0;
+  while (b.now() < target + 18 * bucket) {
+    random_errors(b, bucket + static_cast<int64_t>(b.rng() % 64), 0.3, 0.15);
+    check_windows_exact(b, test);
+    check_exact(b, test);
+    if (b.ref.window().slice_window() == kMax) {
+      ++saturated;
+    } else if (b.now() >= target + 16 * bucket) {
+      ++after;
+    }
+  }
+  b.h.note("%s: %d snapshots with the saturated bucket in the window, %d after it left, slice "
+           "window %u, CRC_RD %u/%u, CRC_WR %u/%u",
+           test, saturated, after, b.ref.window().slice_window(), b.ref.exact().crc_read(0),
+           b.ref.exact().crc_read(1), b.ref.exact().crc_write(0), b.ref.exact().crc_write(1));
+  b.h.check(saturated > 0 && after > 0,
+            "%s: %d snapshots saturated and %d after the roll-over, expected some of each", test,
+            saturated, after);
+
+  check_no_request(b, kTypeRetrain, 0, test, "with RETRAIN_LIMIT 0");
+  b.h.check(b.inject.injected_closed == 0, "%s: %llu injected reads met a closed eye", test,
+            static_cast<unsigned long long>(b.inject.injected_closed));
+  ctrl.config().traffic = false;
+  ctrl.drain();
   report_traffic(b, test);
   b.h.note("%s: %llu clocks", test, static_cast<unsigned long long>(b.h.now()));
   b.h.finish();
@@ -3814,6 +4029,7 @@ const std::vector<TestInfo>& upd_tests() {
       {"late_ack_withdrawn", test_late_ack_withdrawn, true},
       {"monitor_exact", test_monitor_exact, false},
       {"monitor_saturate", test_monitor_saturate, false},
+      {"monitor_ends", test_monitor_ends, false},
       {"alarm_retrain", test_alarm_retrain, false},
       {"alarm_mid_update", test_alarm_mid_update, false},
       {"alarm_in_denial", test_alarm_in_denial, false},

@@ -10,6 +10,7 @@ DV_TESTS_UPD := \
   rollback_once.1 \
   monitor_exact.1 monitor_exact.2 \
   monitor_saturate.1 \
+  monitor_ends.1 \
   alarm_retrain.1 \
   alarm_mid_update.1 \
   alarm_in_denial.1 \
