@@ -1148,8 +1148,11 @@ for the points still missing, until every unit reached its limit and every
 cover point that a passing run reaches was hit. A run was then left out when
 the merged counts of the other runs and the unit testbenches hit every point
 that it hit, which took out ``escalation.1``, ``alarm_retrain.1``,
-``rollback_read_phase.1`` and ``update_timeout.1``. Every listed run must
-also be in the test list, which the target checks. No test leaves ``make
+``rollback_read_phase.1`` and ``update_timeout.1``. ``monitor_ends.1``
+hits no point that the other runs miss, and is kept so that the monitor's
+saturated bucket and a MON_CLEAR among events are each hit by two runs
+rather than by ``monitor_saturate.1`` alone. Every listed run must also be
+in the test list, which the target checks. No test leaves ``make
 test``, where every run, the soak runs at full length among them, is made
 with every checker bound.
 

@@ -10,9 +10,11 @@
 # Chosen from single runs on the instrumented build with every checker bound,
 # merged with the unit testbenches, cheapest run first for the points still
 # missing. A run whose points the others all reach was then taken out.
-# track_range alone reaches a threshold at its range end, cmd_in_init_step
-# the sequencer's drain after an abandoned step, and monitor_saturate the
-# monitor's saturated bucket and a clear among events.
+# track_range alone reaches a threshold at its range end, and
+# cmd_in_init_step the sequencer's drain after an abandoned step.
+# monitor_ends adds no point of its own. It is kept so that the monitor's
+# saturated bucket and a clear among events are reached by two runs,
+# monitor_saturate and monitor_ends.
 COV_TESTS := \
   train_all_dead.1 \
   reg_access.1 \
@@ -23,6 +25,7 @@ COV_TESTS := \
   late_ack_withdrawn.1 \
   alarm_mid_update.1 \
   monitor_saturate.1 \
+  monitor_ends.1 \
   bad_override_alarm.1 \
   cmd_in_init_step.1 \
   track_retrain_hold.1 \
