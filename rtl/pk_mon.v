@@ -67,6 +67,7 @@ module pk_mon (
   // Input register
   // ==========================================================================
   reg [RXL*CNT_W-1:0] ill_s1;
+  reg                 ill_valid_s1;
   reg [      GRP-1:0] crc_rd_s1;
   reg [      GRP-1:0] crc_wr_s1;
   reg [      RXL-1:0] dead_s1;
@@ -74,17 +75,19 @@ module pk_mon (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ill_s1    <= {RXL * CNT_W{1'b0}};
-      crc_rd_s1 <= {GRP{1'b0}};
-      crc_wr_s1 <= {GRP{1'b0}};
-      dead_s1   <= {RXL{1'b0}};
-      clear_s1  <= 1'b0;
+      ill_s1       <= {RXL * CNT_W{1'b0}};
+      ill_valid_s1 <= 1'b0;
+      crc_rd_s1    <= {GRP{1'b0}};
+      crc_wr_s1    <= {GRP{1'b0}};
+      dead_s1      <= {RXL{1'b0}};
+      clear_s1     <= 1'b0;
     end else begin
-      ill_s1    <= cod_ill_valid ? cod_ill_cnt : {RXL * CNT_W{1'b0}};
-      crc_rd_s1 <= (cod_crc_valid && !cod_crc_write) ? cod_crc_fail : {GRP{1'b0}};
-      crc_wr_s1 <= (cod_crc_valid && cod_crc_write) ? cod_crc_fail : {GRP{1'b0}};
-      dead_s1   <= seq_lane_dead;
-      clear_s1  <= reg_mon_clear;
+      ill_s1       <= cod_ill_valid ? cod_ill_cnt : {RXL * CNT_W{1'b0}};
+      ill_valid_s1 <= cod_ill_valid;
+      crc_rd_s1    <= (cod_crc_valid && !cod_crc_write) ? cod_crc_fail : {GRP{1'b0}};
+      crc_wr_s1    <= (cod_crc_valid && cod_crc_write) ? cod_crc_fail : {GRP{1'b0}};
+      dead_s1      <= seq_lane_dead;
+      clear_s1     <= reg_mon_clear;
     end
   end
 
@@ -331,12 +334,30 @@ module pk_mon (
   // The request drops in the clock that a retrain completes and with a lane
   // that is marked dead, so the update controller never takes a stale alarm
   // for a new one.
-  reg [QUIET_W-1:0] quiet_q;
+  //
+  // The quiet count restarts with the windows and stays at zero until the
+  // first controller burst is reported after them. The monitor sees no
+  // traffic during a retrain or before the controller's first burst, so a
+  // count run over those clocks would clear escalation on no evidence.
+  reg                heard_q;
+  reg  [QUIET_W-1:0] quiet_q;
+
+  wire               quiet_restart = win_clear || !heard_q || (|alarm_next);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heard_q <= 1'b0;
+    end else if (win_clear) begin
+      heard_q <= 1'b0;
+    end else if (ill_valid_s1) begin
+      heard_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet_q <= {QUIET_W{1'b0}};
-    end else if (|alarm_next) begin
+    end else if (quiet_restart) begin
       quiet_q <= {QUIET_W{1'b0}};
     end else if (boundary_q && (quiet_q != QUIET_DONE)) begin
       quiet_q <= quiet_q + 1'b1;

@@ -375,6 +375,11 @@ module pk_upd_ctl (
   wire retrain_end = retrain_running && seq_retrain_done;
   wire grant_retrain = grant && type_retrain;
 
+  // The all-clear is ignored while a retrain or eye scan runs, up to and
+  // including the clock in which it completes. The monitor sees no traffic
+  // over that time, and its quiet count restarts only in the next clock.
+  wire count_clear = mon_all_clear && (state_q != ST_RUN);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alarm_q         <= 1'b0;
@@ -402,8 +407,8 @@ module pk_upd_ctl (
         scan_need_q <= 1'b1;
       end
 
-      // The count clears after one alarm-free window
-      if (mon_all_clear) begin
+      // Count cleared after one alarm-free window of traffic
+      if (count_clear) begin
         retrain_count_q <= 4'd0;
         esc_stop_q      <= 1'b0;
       end else begin
