@@ -219,6 +219,40 @@ module pk_upd_ctl_prop #(
   wire rise = req && !req_q;
   wire fall = !req && req_q;
 
+  // ==========================================================================
+  // Retrain count
+  // ==========================================================================
+  // A retrain or eye scan runs from the clock after its grant while its
+  // request is high. Its end adds one to the count if an alarm caused it.
+  wire running = req && granted_q && !track;
+  wire counted_end = seq_retrain_done && u_dut.run_counted_q &&
+                     dfi_phyupd_type == PK_UPD_RETRAIN;
+
+  logic [3:0] count_q;
+  logic [3:0] count_next_q;
+  logic       stop_q;
+  logic       running_q;
+  logic       all_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q      <= 4'd0;
+      count_next_q <= 4'd0;
+      stop_q       <= 1'b0;
+      running_q    <= 1'b0;
+      all_clear_q  <= 1'b0;
+    end else begin
+      count_q      <= u_dut.retrain_count_q;
+      count_next_q <= (counted_end && u_dut.retrain_count_q != 4'hF) ?
+                      u_dut.retrain_count_q + 4'd1 : u_dut.retrain_count_q;
+      stop_q       <= u_dut.esc_stop_q;
+      running_q    <= running;
+      all_clear_q  <= mon_all_clear;
+    end
+  end
+
+  wire count_cleared = (u_dut.retrain_count_q < count_q) || (stop_q && !u_dut.esc_stop_q);
+
   // A retrain cuts short the backoff of a tracking or eye-scan request
   wire backoff_cut = dfi_phyupd_type == PK_UPD_RETRAIN && fallen_type_q != PK_UPD_RETRAIN;
 
@@ -291,6 +325,14 @@ module pk_upd_ctl_prop #(
 
       // H5: the slice owns the bus through the window and the acknowledge
       a_bus_own : assert (!(ack || (req && granted_q)) || upd_bus_own);
+
+      // The all-clear never clears the count while a retrain or eye scan
+      // runs, and nothing else clears it
+      a_count_kept : assert (!running_q || (u_dut.retrain_count_q == count_next_q &&
+                                            !(stop_q && !u_dut.esc_stop_q)));
+      a_count_clear : assert (!count_cleared || (all_clear_q && !running_q &&
+                                                 u_dut.retrain_count_q == 4'd0 &&
+                                                 !u_dut.esc_stop_q));
     end
   end
 
@@ -329,6 +371,7 @@ module pk_upd_ctl_prop #(
           c_quick_request : cover (rise && quiet_q == CNT_W'(ACK_LATENCY));
           c_backoff : cover (rise && backoff_due_q && !backoff_cut);
           c_backoff_cut : cover (rise && backoff_due_q && backoff_cut);
+          c_count_kept : cover (running_q && all_clear_q && count_q != 4'd0);
         end
       end
     end

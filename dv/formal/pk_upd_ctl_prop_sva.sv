@@ -20,6 +20,7 @@ module pk_upd_ctl_prop_sva (
     input logic [15:0] cfg_backoff,
 
     input logic        seq_retrain_done,
+    input logic        mon_all_clear,
     input logic [17:0] aln_busy,
     input logic        seq_iss_valid,
     input logic [ 2:0] seq_iss_op,
@@ -29,7 +30,11 @@ module pk_upd_ctl_prop_sva (
 
     input logic       swap,
     input logic       upd_bus_own,
-    input logic [7:0] upd_evt
+    input logic [7:0] upd_evt,
+
+    input logic [3:0] retrain_count_q,
+    input logic       run_counted_q,
+    input logic       esc_stop_q
 );
 
 `include "pk_defs.vh"
@@ -224,6 +229,29 @@ module pk_upd_ctl_prop_sva (
       since_rise_q <= ack_latency + 1);
 
   // ==========================================================================
+  // Retrain count
+  // ==========================================================================
+  // A retrain or eye scan runs from the clock after its grant while its
+  // request is high. The all-clear never clears the count in a run, and
+  // nothing else clears it.
+  wire running = req && granted_q && !track;
+  wire counted_end = seq_retrain_done && run_counted_q && dfi_phyupd_type == PK_UPD_RETRAIN;
+
+  logic [3:0] count_next;
+
+  assign count_next = (counted_end && retrain_count_q != 4'hF) ? retrain_count_q + 4'd1 :
+                                                                 retrain_count_q;
+
+  a_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |=> retrain_count_q == $past(count_next) && !$fell(esc_stop_q));
+
+  a_count_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retrain_count_q < $past(retrain_count_q) || $fell(esc_stop_q) |->
+      $past(mon_all_clear && !running) && retrain_count_q == 4'd0 && !esc_stop_q);
+
+  // ==========================================================================
   // Settings within the ranges that the proof assumes
   // ==========================================================================
   // The register unit refuses a TIMING write with a field out of range.
@@ -249,6 +277,7 @@ bind pk_upd_ctl pk_upd_ctl_prop_sva u_pk_upd_ctl_prop_sva (
     .cfg_ack_latency  (cfg_ack_latency),
     .cfg_backoff      (cfg_backoff),
     .seq_retrain_done (seq_retrain_done),
+    .mon_all_clear    (mon_all_clear),
     .aln_busy         (aln_busy),
     .seq_iss_valid    (seq_iss_valid),
     .seq_iss_op       (seq_iss_op),
@@ -257,5 +286,8 @@ bind pk_upd_ctl pk_upd_ctl_prop_sva u_pk_upd_ctl_prop_sva (
     .reg_eye_start    (reg_eye_start),
     .swap             (swap),
     .upd_bus_own      (upd_bus_own),
-    .upd_evt          (upd_evt)
+    .upd_evt          (upd_evt),
+    .retrain_count_q  (retrain_count_q),
+    .run_counted_q    (run_counted_q),
+    .esc_stop_q       (esc_stop_q)
 );

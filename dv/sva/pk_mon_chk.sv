@@ -5,6 +5,7 @@
 module pk_mon_chk (
     input logic          clk,
     input logic          rst_n,
+    input logic [   3:0] cfg_bucket_log2,
     input logic          cfg_alarm_en,
     input logic          reg_mon_clear,
     input logic          seq_init_complete,
@@ -21,6 +22,7 @@ module pk_mon_chk (
     input logic          mon_retrain_req,
     input logic          mon_all_clear,
     input logic          mon_alarm_evt,
+    input logic          cod_ill_valid,
     input logic [  89:0] ill_s1,
     input logic [   1:0] crc_rd_s1,
     input logic [   1:0] crc_wr_s1
@@ -100,6 +102,71 @@ module pk_mon_chk (
   assert property (mon_all_clear |-> mon_alarm == '0);
 
   // ==========================================================================
+  // Quiet period
+  // ==========================================================================
+  // age_q counts the clocks since the quiet count was last restarted. A
+  // completed job or a clock before training is done restarts it and makes
+  // it wait for the first controller burst report, which restarts it in the
+  // next clock. An alarm restarts it in the clock before the alarm shows.
+  // A BUCKET_LOG2 write moves the bucket ends, so the bounds are not checked
+  // until the next restart after it.
+  localparam int AGE_MAX = 1 << 24;
+
+  logic       waiting_q;
+  logic       moved_q;
+  int         age_q;
+  logic [3:0] log2_q;
+  logic [3:0] log2_qq;
+  int         bucket;
+  int         age_next;
+
+  wire restart_hard = seq_retrain_done || !seq_init_complete;
+  wire log2_moved = (cfg_bucket_log2 != log2_q) || (log2_q != log2_qq);
+
+  assign bucket = 1 << cfg_bucket_log2;
+
+  always_comb begin
+    age_next = (age_q < AGE_MAX) ? age_q + 1 : age_q;
+    if (mon_alarm != '0 && age_next > 2) age_next = 2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b1;
+      moved_q   <= 1'b0;
+      age_q     <= 0;
+      log2_q    <= 4'd0;
+      log2_qq   <= 4'd0;
+    end else begin
+      log2_q  <= cfg_bucket_log2;
+      log2_qq <= log2_q;
+
+      if (cod_ill_valid && (waiting_q || restart_hard)) begin
+        waiting_q <= 1'b0;
+        moved_q   <= log2_moved;
+        age_q     <= 0;
+      end else if (restart_hard) begin
+        waiting_q <= 1'b1;
+        moved_q   <= log2_moved;
+        age_q     <= 0;
+      end else begin
+        moved_q <= moved_q || log2_moved;
+        age_q   <= age_next;
+      end
+    end
+  end
+
+  a_all_clear_wait :
+  assert property (mon_all_clear |-> !waiting_q);
+
+  a_all_clear_early :
+  assert property (mon_all_clear && !moved_q |-> age_q >= 15 * bucket + 2);
+
+  a_all_clear_late :
+  assert property (!waiting_q && !moved_q && mon_alarm == '0 && age_q >= 16 * bucket + 1 |->
+      mon_all_clear);
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
   c_lane_alarm :
@@ -110,6 +177,9 @@ module pk_mon_chk (
 
   c_all_clear_after_alarm :
   cover property (mon_retrain_req ##[1:$] mon_all_clear);
+
+  c_all_clear_after_retrain :
+  cover property (seq_retrain_done && seq_init_complete ##[1:$] mon_all_clear);
 
   c_clear_with_event :
   cover property (reg_mon_clear && |ill_s1);
@@ -171,6 +241,7 @@ endmodule
 bind pk_mon pk_mon_chk u_pk_mon_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .cfg_bucket_log2  (cfg_bucket_log2),
     .cfg_alarm_en     (cfg_alarm_en),
     .reg_mon_clear    (reg_mon_clear),
     .seq_init_complete(seq_init_complete),
@@ -187,6 +258,7 @@ bind pk_mon pk_mon_chk u_pk_mon_chk (
     .mon_retrain_req  (mon_retrain_req),
     .mon_all_clear    (mon_all_clear),
     .mon_alarm_evt    (mon_alarm_evt),
+    .cod_ill_valid    (cod_ill_valid),
     .ill_s1           (ill_s1),
     .crc_rd_s1        (crc_rd_s1),
     .crc_wr_s1        (crc_wr_s1)

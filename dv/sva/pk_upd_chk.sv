@@ -338,3 +338,75 @@ bind pk_upd pk_upd_chk u_pk_upd_chk (
     .upd_trk_hold     (upd_trk_hold),
     .upd_evt          (upd_evt)
 );
+
+// ============================================================================
+// Retrain count
+// ============================================================================
+module pk_upd_ctl_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       dfi_phyupd_req,
+    input logic [1:0] dfi_phyupd_type,
+    input logic       dfi_phyupd_ack,
+    input logic       seq_retrain_done,
+    input logic       mon_all_clear,
+    input logic [3:0] retrain_count_q,
+    input logic       run_counted_q,
+    input logic       esc_stop_q
+);
+
+`include "pk_defs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // A retrain or eye scan runs from the clock after its grant up to the
+  // clock of seq_retrain_done, while its request is still high.
+  logic granted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= 1'b0;
+    end else if (!dfi_phyupd_req) begin
+      granted_q <= 1'b0;
+    end else if (dfi_phyupd_ack) begin
+      granted_q <= 1'b1;
+    end
+  end
+
+  wire running = dfi_phyupd_req && granted_q && (dfi_phyupd_type != PK_UPD_TRACK);
+  wire counted_end = seq_retrain_done && run_counted_q && (dfi_phyupd_type == PK_UPD_RETRAIN);
+  wire count_fell = retrain_count_q < $past(retrain_count_q);
+
+  logic [3:0] count_next;
+
+  assign count_next = (counted_end && retrain_count_q != 4'hF) ? retrain_count_q + 4'd1 :
+                                                                 retrain_count_q;
+
+  // Whatever the all-clear, a run keeps the count and its end adds one
+  a_count_kept_in_run :
+  assert property (running |=> retrain_count_q == $past(count_next) && !$fell(esc_stop_q));
+
+  a_count_clear_cause :
+  assert property (count_fell || $fell(esc_stop_q) |->
+      $past(mon_all_clear && !running) && retrain_count_q == 4'd0 && !esc_stop_q);
+
+  c_all_clear_in_run : cover property (running && mon_all_clear && retrain_count_q != 4'd0);
+  c_end_with_all_clear : cover property (running && seq_retrain_done && mon_all_clear);
+
+endmodule
+
+bind pk_upd_ctl pk_upd_ctl_chk u_pk_upd_ctl_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .dfi_phyupd_req  (dfi_phyupd_req),
+    .dfi_phyupd_type (dfi_phyupd_type),
+    .dfi_phyupd_ack  (dfi_phyupd_ack),
+    .seq_retrain_done(seq_retrain_done),
+    .mon_all_clear   (mon_all_clear),
+    .retrain_count_q (retrain_count_q),
+    .run_counted_q   (run_counted_q),
+    .esc_stop_q      (esc_stop_q)
+);
