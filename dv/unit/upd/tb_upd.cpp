@@ -45,6 +45,9 @@ static const int TXPH_RESET = 512;
 // Framing after the read burst reaches the pins, in clocks
 static const int FRAME_LAT = 6;
 
+// Bucket ends that make the monitor's all-clear
+static const int QUIET_DONE = 16;
+
 // Event bits of upd_evt
 static const int EV_TIMEOUT  = 0;
 static const int EV_DEADLINE = 1;
@@ -306,6 +309,15 @@ class Bench {
   void alarm(bool on) { alarm_ = on; }
   void all_clear(bool on) { all_clear_ = on; }
 
+  // The all-clear from a model of the monitor's quiet count in place of
+  // all_clear(), with buckets of 2^log2 clocks
+  void monitor_model(int log2) {
+    model_on_ = true;
+    model_bucket_ = 1 << log2;
+    model_wait_ = true;
+    model_quiet_ = 0;
+  }
+
   // Sequencer job length after a retrain or scan grant
   void job_length(int clocks) { job_len_ = clocks; }
 
@@ -322,6 +334,13 @@ class Bench {
   int strays() const { return strays_; }
   int escalations() const { return escalations_; }
   int retrains_done() const { return retrains_done_; }
+  bool model_all_clear() const { return model_quiet_ == QUIET_DONE; }
+  bool heard() const { return !model_wait_; }
+  uint64_t report_at() const { return report_at_; }
+  uint64_t restart_at() const { return restart_at_; }
+  int ref_count() const { return ref_count_; }
+  bool clear_in_run() const { return clear_in_run_; }
+  void forget_clear_in_run() { clear_in_run_ = false; }
   int withdrawals() const { return withdrawals_; }
   int windows() const { return windows_; }
   // The request of the clock about to run may not be observed yet
@@ -557,7 +576,7 @@ class Bench {
 
     // Monitor and registers
     dut_->mon_retrain_req = alarm_;
-    dut_->mon_all_clear = all_clear_;
+    dut_->mon_all_clear = model_on_ ? model_quiet_ == QUIET_DONE : all_clear_;
     dut_->reg_update_req = pulse_update_;
     dut_->reg_train_start = pulse_train_;
     dut_->reg_eye_start = pulse_eye_;
@@ -682,6 +701,10 @@ class Bench {
       }
     }
     if (req && req_q_) check(dut_->dfi_phyupd_type == type_q_, "type changed while request high");
+
+    // A retrain or eye scan runs from the clock after its grant while its
+    // request is high
+    running_ = req && granted_ && grant_type_ != TYPE_TRACK;
 
     // Grant and windows
     if (req && ack_ && !granted_) {
@@ -822,12 +845,52 @@ class Bench {
       gap_left_--;
     }
 
+    step_monitor();
+
     // Sequencer job
     if (job_left_ == 0) {
       job_done_at_ = t_;
       job_left_ = -1;
     } else if (job_left_ > 0) {
       job_left_--;
+    }
+  }
+
+  // Monitor model after the interface specification, section 5.5, and the
+  // retrain count of section 5.4 as the reference. A report is the framing
+  // of a controller burst.
+  void step_monitor() {
+    if (!model_on_) return;
+    const bool done = !in_reset_ && dut_->seq_retrain_done;
+    const bool hard = in_reset_ || done || !init_complete_;
+    const bool alarm = !in_reset_ && dut_->mon_retrain_req;
+    const bool clear = model_quiet_ == QUIET_DONE;
+    bool report = false;
+    for (const Burst& b : bursts_) {
+      if ((b.write ? b.leave_edc : b.leave_dq) == t_) report = true;
+    }
+
+    if (clear && running_) clear_in_run_ = true;
+    if (in_reset_) {
+      ref_count_ = 0;
+    } else if (clear && !running_) {
+      ref_count_ = 0;
+    } else if (done && running_ && grant_type_ == TYPE_RETRAIN) {
+      ref_count_ = std::min(ref_count_ + 1, 15);
+    }
+
+    const bool restart = hard || alarm || model_wait_;
+    if (hard) {
+      model_wait_ = true;
+    } else if (report && model_wait_) {
+      model_wait_ = false;
+      report_at_ = t_;
+    }
+    if (restart) {
+      model_quiet_ = 0;
+      restart_at_ = t_;
+    } else if (t_ % model_bucket_ == (uint64_t)model_bucket_ - 1 && model_quiet_ < QUIET_DONE) {
+      model_quiet_++;
     }
   }
 
@@ -878,6 +941,17 @@ class Bench {
   bool     thr_ld_ = false;
   bool     alarm_ = false;
   bool     all_clear_ = false;
+  bool     running_ = false;
+
+  // Monitor model and reference retrain count
+  bool     model_on_ = false;
+  int      model_bucket_ = 1;
+  bool     model_wait_ = true;
+  int      model_quiet_ = 0;
+  uint64_t report_at_ = 0;
+  uint64_t restart_at_ = 0;
+  int      ref_count_ = 0;
+  bool     clear_in_run_ = false;
   bool     pulse_update_ = false;
   bool     pulse_train_ = false;
   bool     pulse_eye_ = false;
@@ -1224,6 +1298,119 @@ static void test_escalation(Bench& b) {
   b.run_until([&] { return b.retrains_done() > b.cfg().retrain_limit + 1; }, 400, "software retrain");
 }
 
+// Retrains several alarm windows long, with the monitor modelled from the
+// interface specification. Its all-clear rises inside each retrain, which
+// must not clear the count. The expected escalation comes from the
+// reference count.
+static void test_escalation_long_retrain(Bench& b) {
+  const int log2 = 4;
+  const int bucket = 1 << log2;
+  const int earliest = (QUIET_DONE - 1) * bucket + 2;
+  const int latest = QUIET_DONE * bucket + 1;
+  const int job = 6 * QUIET_DONE * bucket;
+  const int limit = 3;
+  b.cfg().retrain_limit = limit;
+  b.apply();
+  b.traffic(0.4);
+  b.answer(Bench::Answer::Prompt, 1);
+  b.job_length(job);
+  b.monitor_model(log2);
+  b.run_until([&] { return b.model_all_clear(); }, latest + 200, "all-clear after bring-up");
+  b.check(b.now() - b.restart_at() >= (uint64_t)earliest, "model all-clear too early");
+
+  // One alarm crossing, true if it got a retrain. The alarm falls inside
+  // the retrain, as the windows age out with no traffic.
+  auto cross = [&]() -> bool {
+    const bool stop = b.ref_count() >= limit;
+    const int esc = b.escalations();
+    const int done = b.retrains_done();
+    b.forget_clear_in_run();
+    b.alarm(true);
+    if (stop) {
+      b.run(2 * b.cfg().quiet() + 20);
+      b.check(b.escalations() == esc + 1, "escalation not stopped at the reference count");
+      b.check(b.retrain_state() == 3, "retrain state not escalation stopped");
+      b.check(b.retrains_done() == done && !b.req(), "retrain after escalation stopped");
+      return false;
+    }
+    b.run_until([&] { return b.req() && b.type() == TYPE_RETRAIN && b.ack(); }, 400,
+                "retrain grant");
+    b.run(2);
+    b.alarm(false);
+    b.run_until([&] { return b.retrains_done() > done; }, 4 * job, "retrain end");
+    b.check(b.escalations() == esc, "escalation stopped below the reference count");
+    b.check(b.clear_in_run(), "all-clear never high inside the retrain");
+    return true;
+  };
+
+  // The lane fails again soon after the first burst report, well inside
+  // the quiet period
+  auto fail_again = [&]() {
+    b.run_until([&] { return b.heard(); }, 400, "burst report after the retrain");
+    b.run(8);
+    b.check(!b.model_all_clear(), "all-clear before the lane fails again");
+  };
+
+  // Clean lane, up to a clock before the spec allows the all-clear, or to
+  // the clock after which it must have risen
+  auto stay_clean = [&](bool past_period) {
+    b.run_until([&] { return b.heard(); }, 400, "burst report after the retrain");
+    const uint64_t until = b.report_at() + (past_period ? latest + 4 : earliest - 4);
+    while (b.now() < until) b.step();
+    b.check(b.model_all_clear() == past_period, "model all-clear against the quiet period");
+    b.run(3);
+  };
+
+  auto recover = [&]() {
+    b.alarm(false);
+    b.run_until([&] { return b.model_all_clear(); }, latest + 50, "all-clear after recovery");
+    b.run(3);
+    b.check(b.retrain_state() == 0, "escalation not restarted by the all-clear");
+    b.check(b.ref_count() == 0, "reference count not cleared");
+  };
+
+  // Fails after every retrain: RETRAIN_LIMIT retrains, then escalation
+  int crossings = 0;
+  bool retrained = true;
+  while (retrained && crossings <= limit + 1) {
+    retrained = cross();
+    crossings++;
+    if (retrained) fail_again();
+  }
+  b.check(crossings == limit + 1, "escalation not at crossing RETRAIN_LIMIT + 1");
+  b.check(b.retrains_done() == limit, "retrains before escalation differ from RETRAIN_LIMIT");
+  recover();
+
+  // Clean until just short of the quiet period: the count is kept
+  for (int n = 1; n < limit; n++) {
+    b.check(cross(), "no retrain below the limit");
+    if (n < limit - 1) fail_again();
+  }
+  stay_clean(false);
+  b.check(cross(), "no retrain at RETRAIN_LIMIT - 1");
+  fail_again();
+  b.check(!cross(), "count cleared before the quiet period ended");
+  recover();
+
+  // Clean past the quiet period: the count clears and the limit starts over
+  for (int n = 1; n < limit; n++) {
+    b.check(cross(), "no retrain below the limit");
+    if (n < limit - 1) fail_again();
+  }
+  stay_clean(true);
+  crossings = 0;
+  retrained = true;
+  while (retrained && crossings <= limit + 1) {
+    retrained = cross();
+    crossings++;
+    if (retrained) fail_again();
+  }
+  b.check(crossings == limit + 1, "count not cleared after the quiet period");
+  b.check(b.escalations() == 3, "escalations differ from the three expected");
+  std::printf("escalation_long_retrain: %d retrains of %d clocks, window %d clocks, %d escalations\n",
+              b.retrains_done(), job, QUIET_DONE * bucket, b.escalations());
+}
+
 // Store priorities, training load, probes and the eye-scan type
 static void test_store(Bench& b) {
   b.answer(Bench::Answer::Prompt, 1);
@@ -1394,6 +1581,7 @@ int main(int argc, char** argv) {
       {"hold_settle", test_hold_settle},
       {"retrain_bound", test_retrain_bound},
       {"escalation", test_escalation},
+      {"escalation_long_retrain", test_escalation_long_retrain},
       {"store", test_store},
       {"soak", test_soak},
       {"no_change", test_no_change},
