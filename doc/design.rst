@@ -167,8 +167,8 @@ eye-scan request, and ``seq_retrain_done`` pulses in the clock after that job
 ends, which is timed against the slice's REFs (section 3.9). The sequencer
 issues its own REF from the clock after such a grant, before the job itself
 starts, and until the job has ended. ``mon_retrain_req`` is high while any
-alarm that may cause a retrain is raised, and ``mon_all_clear`` is high once
-no alarm has been raised for one full window.
+alarm that may cause a retrain is raised, and ``mon_all_clear`` is the
+all-clear condition of the interface specification, section 5.5.
 
 The update controller reports one-clock events on ``upd_evt`` and its retrain
 state on ``upd_retrain_state``, as the two tables below list.
@@ -288,8 +288,14 @@ A report from the codec in clock c reaches the exact counters at c + 2, the lane
 windows and lane alarms at c + 4, and the slice window and slice alarm at c + 6.
 Buckets end every 2^BUCKET_LOG2 clocks on a free-running count from reset.
 seq_retrain_done in clock d clears every window, the slice adder and every
-alarm, and mon_retrain_req is low from clock d on. mon_all_clear rises after
-16 bucket boundaries with no alarm.
+alarm, and mon_retrain_req is low from clock d on.
+
+The quiet count of the interface specification, section 5.5, is ``quiet_q``,
+and ``mon_all_clear`` is high while it is 16. An alarm restarts it through
+``alarm_next``, the input of ``mon_alarm``, one clock before the alarm shows.
+The wait for traffic is ``heard_q``, which is cleared with the windows and
+restarts the count while it is low. A report from the codec in clock c sets
+it in c + 2, so the last restart of the wait is in c + 1.
 
 3.4 Drift tracker
 -----------------

@@ -407,13 +407,22 @@ drops the request when done (section 4.5). At the grant the drift tracker
 drops every step that it holds and has not yet posted, so no step measured
 before the retrain is posted after it. A swap not yet verified at the grant
 is never verified or rolled back. A retrain request that itself times
-out is requested again after the quiet interval and BACKOFF. After RETRAIN_LIMIT
-retrains with no clear interval of one monitor window between them, escalation
-stops and the ESCALATION interrupt is raised.
+out is requested again after the quiet interval and BACKOFF.
+
+Each completed retrain that an alarm caused adds one to the retrain count. A
+retrain started by TRAIN_START adds nothing. An alarm crossing that finds the
+count at RETRAIN_LIMIT or above stops escalation, so no retrain is requested,
+and raises the ESCALATION interrupt. The count is cleared, and a stopped
+escalation restarts, in the clock after a clock in which the monitor's
+all-clear condition (section 5.5) holds and no retrain or eye scan runs. A
+retrain or eye scan runs from the clock after its grant up to and including
+the clock in which it completes, which is the last clock before its request
+falls. The count is never cleared in those clocks, whatever the all-clear
+condition.
 
 STATUS.RETRAIN reports the retrain state one clock after it changes, with the
-values given in the table below. Value 3 takes precedence and lasts until a
-clear monitor window restarts escalation.
+values given in the table below. Value 3 takes precedence and lasts until the
+retrain count is cleared.
 
 =====  ========================================================
 Value  State
@@ -435,10 +444,32 @@ every lane that is not dead and each CRC failure of a group that holds no dead
 lane, so a dead lane and its group feed no alarm. A lane alarm is raised while
 a lane window is at LANE_ALARM or more, and the slice alarm while the slice
 window is at SLICE_ALARM or more. The windows count, and alarms are
-evaluated, only while ``dfi_init_complete`` is high. The windowed counts and alarms of every lane and the
-slice are cleared when a retrain completes, and the exact counters are kept.
-CTRL.MON_CLEAR clears every exact counter within 4 clocks of its write, so a
-read that starts sooner can return the value before the clear.
+evaluated, only while ``dfi_init_complete`` is high. The windowed counts and
+alarms of every lane and the slice are cleared when a retrain or eye scan
+completes, and the exact counters are kept. CTRL.MON_CLEAR clears every exact
+counter within 4 clocks of its write, so a read that starts sooner can return
+the value before the clear.
+
+The all-clear condition of section 5.4 is kept by a quiet count of bucket
+ends. The quiet count is restarted in the clocks listed below.
+
+- Every clock in which the window of a lane that is not dead, or the slice
+  window, is at its alarm level with alarms enabled. The alarm shows in
+  ALARMS one clock later.
+- Every clock before ``dfi_init_complete`` rises
+- The clock in which a retrain or eye scan completes
+- After either of the last two, every clock up to and including the one in
+  which the monitor takes in the first framed result of a controller burst,
+  which is the data of a RD or the returned CRC word of a WR
+
+In every other clock the quiet count adds one at each bucket end, up to 16,
+and the all-clear condition holds while it is 16. The condition is low in the
+clock after a restart, rises 15 x 2^BUCKET_LOG2 + 2 to 16 x 2^BUCKET_LOG2 + 1
+clocks after the last restart, depending on the bucket phase, and holds until
+the next restart. The monitor sees no controller traffic while a retrain or
+eye scan runs, nor before the controller's first burst after it, so those
+clocks never count towards the all-clear, however long the retrain and
+however short the window.
 
 5.6 Bus rules inside a window
 -----------------------------

@@ -244,11 +244,14 @@ windowed counts are cleared at its end.
 5.3 Escalation
 --------------
 
-Each completed retrain caused by an alarm counts. A crossing that finds the
-count at RETRAIN_LIMIT stops escalation, raises ``upd_evt`` bit 3, and no
-retrain is requested. ``mon_all_clear`` clears the count and restarts
-escalation. ``upd_retrain_state`` reports the state as listed in the table
-below.
+The retrain count and the escalation stop follow the interface
+specification, section 5.4. A stop raises ``upd_evt`` bit 3. The controller
+clears both in the clock after ``mon_all_clear`` is high outside the RUN
+state, which holds from the clock after a retrain or eye-scan grant to the
+clock of ``seq_retrain_done``. The monitor's all-clear can still be high in
+that last clock, since its quiet count restarts only in the next one, and it
+may have risen during a run that outlasts a monitor window.
+``upd_retrain_state`` reports the state as listed in the table below.
 
 =====  ================================================
 Value  State
@@ -450,25 +453,32 @@ The other tests of the unit testbench are listed in the table below. Every
 test also runs the bound checker and compares the settings store and the AFE
 outputs with a reference copy in every clock.
 
-==================  ==========================================================
-Test                Checks
-==================  ==========================================================
-window              20 windows under traffic, swap in one clock, previous
-                    kept, request held H clocks
-timeout             RESP_TIMEOUT, quiet interval and BACKOFF before the retry,
-                    live kept, grant in the timeout clock wins
-retrain_bound       60 alarm crossings against pending, granted, denied and
-                    backed-off requests, retrain request within the bound of
-                    section 5.1
-escalation          RETRAIN_LIMIT, ``upd_evt`` bit 3, retrain state 3, clear by
-                    ``mon_all_clear``, software retrain
-store               Swap and override, rollback and override, rollback and
-                    tracker step, override and tracker step in one clock,
-                    probes, training load, eye-scan window
-soak                30,000 clocks of random traffic, answers, overrides,
-                    alarms, refresh and eye scans
-broken_ack          Acknowledge dropped inside a window (ends it like the
-                    deadline, no swap) and a tail longer than ACK_LATENCY
-                    (``upd_evt`` bit 2)
-reset_mid           Reset inside a request, restore and a window after it
-==================  ==========================================================
+=========================  ==========================================================
+Test                       Checks
+=========================  ==========================================================
+window                     20 windows under traffic, swap in one clock, previous
+                           kept, request held H clocks
+timeout                    RESP_TIMEOUT, quiet interval and BACKOFF before the retry,
+                           live kept, grant in the timeout clock wins
+retrain_bound              60 alarm crossings against pending, granted, denied and
+                           backed-off requests, retrain request within the bound of
+                           section 5.1
+escalation                 RETRAIN_LIMIT, ``upd_evt`` bit 3, retrain state 3, clear by
+                           ``mon_all_clear``, software retrain
+escalation_long_retrain    Retrains of 1,536 clocks against a window of 256 clocks,
+                           with ``mon_all_clear`` from a model of the quiet count of
+                           the interface specification, section 5.5. A lane that
+                           fails after every retrain escalates at crossing
+                           RETRAIN_LIMIT + 1. A clean spell that ends 4 clocks
+                           before the earliest all-clear keeps the count, and one
+                           that ends 4 clocks after the latest clears it.
+store                      Swap and override, rollback and override, rollback and
+                           tracker step, override and tracker step in one clock,
+                           probes, training load, eye-scan window
+soak                       30,000 clocks of random traffic, answers, overrides,
+                           alarms, refresh and eye scans
+broken_ack                 Acknowledge dropped inside a window (ends it like the
+                           deadline, no swap) and a tail longer than ACK_LATENCY
+                           (``upd_evt`` bit 2)
+reset_mid                  Reset inside a request, restore and a window after it
+=========================  ==========================================================

@@ -588,12 +588,32 @@ a_progress          With the prompt controller a tracking request swaps
                     lasts at most ACK_LATENCY + H + 2 clocks
 a_no_timeout        With the prompt controller no request times out and no
                     window reaches its deadline
+a_count_kept        From the clock after a retrain or eye-scan grant to the
+                    clock of ``seq_retrain_done``, the retrain count and the
+                    escalation stop are kept, and the end of a retrain that
+                    an alarm caused adds one, whatever ``mon_all_clear``
+a_count_clear       The count and the stop clear only in the clock after
+                    ``mon_all_clear`` is high outside such a run, and then
+                    both clear
 ==================  ==========================================================
 
 Every request therefore ends: in a swap and its hold, in a timeout or
 withdrawal without a swap, in a flagged deadline, or for a retrain or eye
 scan when the job is done. A cover run reaches a swap exactly ACK_LATENCY + 1
-clocks after the rise, so the progress bound is tight.
+clocks after the rise, so the progress bound is tight. Another reaches a run
+with ``mon_all_clear`` high and a count above zero.
+
+The two count assertions read the controller's count and stop registers and
+are the controller's half of the escalation rule (interface specification,
+section 5.4). The monitor's half is the quiet period of section 5.5, which
+its bound checker asserts in every top-level run. ``a_all_clear_wait``
+allows no all-clear while the quiet count waits for traffic after a
+completed job or before training is done, and ``a_all_clear_early`` and
+``a_all_clear_late`` hold its rise between the two bounds of that section,
+counted from the last restart. The bounds are not checked from a BUCKET_LOG2
+write to the next restart, because the write moves the bucket ends. The
+update controller's checker (``pk_upd_ctl_chk``) repeats the two count
+assertions for its unit testbench, which binds no copy of a formal property.
 
 4.2.5 Settings store
 ~~~~~~~~~~~~~~~~~~~~
@@ -892,6 +912,8 @@ ctl_timeout_silent   Timeout not flagged                           9      a_time
 ctl_hold_short       Hold one clock short at H = 2                 7      a_hold_end
 ctl_swap_silent      Swap not flagged                              6      a_swap_event
 ctl_early_timeout    Response timeout of 2 clocks                  6      a_no_timeout, a_timeout_event
+ctl_clear_in_run     All-clear clears the count inside a run       6      a_count_kept
+ctl_clear_on_start   TRAIN_START clears the count                  8      a_count_clear
 store_restore        Restore keeps previous                        2      a_restore
 store_load           Training load keeps previous                  2      a_load
 store_rollback       Rollback restores shadow                      3      a_rollback, a_rollback_exact
@@ -1040,8 +1062,9 @@ The proofs leave out the following:
   section 3.9).
 - A bound on the time from a job's last step to its hand-back, for which the
   interface specification gives no figure
-- MIN_INTERVAL, the verify rule, retrain escalation and the retrain request
-  bound of the update controller, which its unit tests cover
+- MIN_INTERVAL, the verify rule, the escalation limit and the retrain
+  request bound of the update controller, which its unit tests cover. The
+  proof covers only when the retrain count is kept and cleared.
 - Progress of a retrain or eye-scan window, whose end is the sequencer's
 - The monitor window above 4 buckets of 4 bits, which its bound checker
   covers in simulation at the full 16 buckets of 16 bits
@@ -1236,8 +1259,9 @@ The mutant table ``dv/mutants/mutants.tsv`` holds single-line faults of the
 unit files, each a test bug that the suite must catch. ``draw.sh`` draws the
 lines from a committed seed, half of them control and half data, and applies
 one fault operator to each (an inverted condition, a swapped operator or
-constant, a bound or index off by one, or a dropped reset assignment). A row
-names the test that kills it, a unit testbench test as ``unit/UNIT:TEST``,
+constant, a bound or index off by one, or a dropped reset assignment). Line
+ranges given after the count (``FILE:FIRST-LAST``) limit the draw to the
+lines of one change. A row names the test that kills it, a unit testbench test as ``unit/UNIT:TEST``,
 or ``proof`` when the fault is argued equivalent.
 
 ``apply.sh`` copies ``rtl/`` to ``build/mutants/ID``, writes the row's new
