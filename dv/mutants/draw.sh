@@ -2,16 +2,20 @@
 # ============================================================================
 # draw.sh : draw RTL lines and faults into the mutant table
 # ============================================================================
-# Usage: dv/mutants/draw.sh [COUNT]
+# Usage: dv/mutants/draw.sh [COUNT [FILE:FIRST-LAST ...]]
 #
 # Draws COUNT lines (30 by default), half of them control and half data,
 # from the unit files of rtl/pk_slice.f, and appends one row per line to
 # dv/mutants/mutants.tsv. Lines already in the table are never drawn again.
+# Line ranges limit the draw to those lines, for rows on the lines of one
+# change.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 count=${1:-30}
+shift || true
+ranges=("$@")
 file_list=rtl/pk_slice.f
 table=dv/mutants/mutants.tsv
 seed_file=dv/mutants/seed
@@ -19,6 +23,11 @@ seed_file=dv/mutants/seed
 case $count in
   '' | *[!0-9]*) echo "draw.sh: COUNT must be a number" >&2; exit 2 ;;
 esac
+for range in "${ranges[@]}"; do
+  [[ $range =~ ^[^:]+:[0-9]+-[0-9]+$ ]] ||
+    { echo "draw.sh: $range is not FILE:FIRST-LAST" >&2; exit 2; }
+  [ -f "${range%%:*}" ] || { echo "draw.sh: ${range%%:*} is missing" >&2; exit 2; }
+done
 for tool in shuf openssl awk; do
   command -v "$tool" >/dev/null || { echo "draw.sh: $tool is missing" >&2; exit 2; }
 done
@@ -271,7 +280,26 @@ FNR == 1 {
   }
   if (ops != "") printf "%s\t%s\t%d\t%s\n", class, FILENAME, FNR, ops
 }
-' "${units[@]}" > "$work/candidates"
+' "${units[@]}" > "$work/all"
+
+if [ ${#ranges[@]} -eq 0 ]; then
+  cp "$work/all" "$work/candidates"
+else
+  printf '%s\n' "${ranges[@]}" > "$work/ranges"
+  awk -F'\t' '
+    FILENAME == ARGV[1] {
+      split($0, part, ":")
+      split(part[2], bound, "-")
+      file[FNR] = part[1]; first[FNR] = bound[1] + 0; last[FNR] = bound[2] + 0; n = FNR
+      next
+    }
+    {
+      for (i = 1; i <= n; i++) {
+        if ($2 == file[i] && $3 >= first[i] && $3 <= last[i]) { print; next }
+      }
+    }
+  ' "$work/ranges" "$work/all" > "$work/candidates"
+fi
 
 # ----------------------------------------------------------------------------
 # Table
