@@ -2294,6 +2294,87 @@ int test_escalation(const TestArgs& args) {
   return b.h.errors();
 }
 
+// ============================================================================
+// escalation_idle_link
+// ============================================================================
+// A lane fails, is retrained and fails again, with no controller burst for
+// several windows after the retrain. The quiet count waits for the first
+// burst, so the count of one retrain is kept over the idle spell and the
+// second crossing stops escalation at RETRAIN_LIMIT 1. The retrain also
+// outlasts many windows of 256 clocks.
+int test_escalation_idle_link(const TestArgs& args) {
+  const char* test = "escalation_idle_link";
+  Bench       b(args);
+  bring_up(b);
+  const int     kLimit = 1, kLog2 = 4, kIdleWindows = 8;
+  const int64_t window = int64_t(16) << kLog2;
+  b.apb().wr(PK_REG_RETRAIN, kLimit);
+  set_monitor(b, kLog2, 4, 0xFFFF);
+  Controller& ctrl      = b.ctrl();
+  ctrl.config().traffic = true;
+  b.h.run(500);
+  clear_irq(b);
+  const int lane = static_cast<int>(args.seed % kDqLanes);
+
+  // First crossing, traffic stopped before the retrain is granted
+  int64_t crossing = cross_alarm(b, {lane}, test);
+  if (crossing < 0 || measure_retrain(b, crossing, test, "first crossing") < 0) {
+    return b.h.errors();
+  }
+  ctrl.config().traffic = false;
+  if (!finish_retrain(b, test)) return b.h.errors();
+  const Request* retrain = b.watch.last(kTypeRetrain);
+  b.h.note("%s: retrain of %lld clocks, window %lld clocks", test,
+           static_cast<long long>(retrain->fall - retrain->grant), static_cast<long long>(window));
+
+  // Idle link: no burst, so no all-clear and no retrain state change
+  const uint64_t reads  = ctrl.reads();
+  const uint64_t writes = ctrl.writes();
+  b.h.run(static_cast<uint64_t>(kIdleWindows * window));
+  b.h.check(ctrl.reads() == reads && ctrl.writes() == writes, "%s: controller burst while idle",
+            test);
+  b.h.check(retrain_state(b) == 0, "%s: retrain state %d while idle", test, retrain_state(b));
+
+  // The lane fails again on the first reads: escalation stops. The errors
+  // end at the crossing, so the state is read well inside one window.
+  clear_irq(b);
+  ctrl.config().traffic = true;
+  int64_t second        = cross_alarm(b, {lane}, test);
+  if (second < 0) return b.h.errors();
+  b.h.run(static_cast<uint64_t>(window / 4));
+  check_no_request(b, kTypeRetrain, second - 64, test, "after the second crossing");
+  uint32_t irq   = irq_status(b);
+  int      state = retrain_state(b);
+  b.h.note("%s: second crossing at %lld, %lld clocks after the retrain, IRQ_STATUS 0x%03x, "
+           "retrain state %d",
+           test, static_cast<long long>(second), static_cast<long long>(second - retrain->fall),
+           irq, state);
+  b.h.check(irq & PK_IRQ_ESCALATION, "%s: no ESCALATION interrupt, count cleared while idle",
+            test);
+  b.h.check(state == 3, "%s: retrain state %d, escalation stopped is 3", test, state);
+
+  // Clean traffic restarts escalation once the alarm has cleared
+  b.h.run_until([&] { return b.inject.idle(); }, 400);
+  int64_t last_error = b.now();
+  int64_t restart_at = -1;
+  while (b.now() < last_error + 4 * window) {
+    b.h.run(16);
+    if (retrain_state(b) == 0) {
+      restart_at = b.now();
+      break;
+    }
+  }
+  b.h.note("%s: errors ended at %lld, escalation restarted by %lld", test,
+           static_cast<long long>(last_error), static_cast<long long>(restart_at));
+  b.h.check(restart_at >= 0, "%s: escalation not restarted within four windows of the errors",
+            test);
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
 // Live settings of every lane from the registers
 std::array<LaneRestore, kRxLanes> read_live(Bench& b) {
   std::array<LaneRestore, kRxLanes> lanes{};
@@ -3820,6 +3901,7 @@ const std::vector<TestInfo>& upd_tests() {
       {"retrain_window_clear", test_retrain_window_clear, false},
       {"dead_lane_alarm", test_dead_lane_alarm, false},
       {"escalation", test_escalation, false},
+      {"escalation_idle_link", test_escalation_idle_link, false},
       {"rollback_once", test_rollback_once, false},
       {"retrain_refresh", test_retrain_refresh, false},
       {"retrain_drain", test_retrain_drain, false},

@@ -16,6 +16,7 @@ DV_TESTS_UPD := \
   retrain_window_clear.1 \
   dead_lane_alarm.1 \
   escalation.1 \
+  escalation_idle_link.1 \
   retrain_refresh.1 \
   retrain_drain.1 \
   probe_in_delay.1 \
