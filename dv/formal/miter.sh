@@ -7,6 +7,12 @@
 
 miter_top=pk_slice
 
+# Inputs of the module under proof that the check module holds low while
+# reset is asserted and in the first clock after it, as the reset of the
+# register that drives each one in the slice does. Empty for a proof with
+# every input free after reset.
+miter_held_low=${miter_held_low:-}
+
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
@@ -138,22 +144,30 @@ miter_prove() {
     echo "$variant" > "$run/module"
     grep -q '^input \[0:0\] clk,\?$' "$run/ports.v" && grep -q '^input \[0:0\] rst_n,\?$' "$run/ports.v" ||
       no_verdict "$variant has no clk and rst_n inputs"
+    for name in $miter_held_low; do
+      grep -q "^input [^ ]* $name,\?\$" "$run/ports.v" || no_verdict "$variant has no input $name to hold low"
+    done
 
-    # Check module, reset in the first clock
-    awk '
+    # Check module, reset in the first clock. A held input is low while the
+    # reset is low and in the clock after it (settled low).
+    awk -v held="$miter_held_low" '
+      BEGIN { split(held, list, " "); for (k in list) hold[list[k]] = 1 }
       /^input / { name = $3; sub(/,$/, "", name); inputs[++n] = name; widths[n] = $2 }
       END {
         print "module pk_miter_check ("
         for (i = 1; i <= n; i++) printf "    input wire %s in_%s%s\n", widths[i], inputs[i], i < n ? "," : ""
         print ");"
         print "  reg  started = 1'\''b0;"
+        print "  reg  settled = 1'\''b0;"
         print "  wire trigger;"
         print ""
         print "  always @(posedge in_clk) started <= 1'\''b1;"
+        print "  always @(posedge in_clk) settled <= in_rst_n && started;"
         print ""
         print "  miter u_miter ("
         for (i = 1; i <= n; i++) {
           if (inputs[i] == "rst_n") printf "      .in_rst_n(in_rst_n && started),\n"
+          else if (inputs[i] in hold) printf "      .in_%s((in_rst_n && started && settled) ? in_%s : 0),\n", inputs[i], inputs[i]
           else printf "      .in_%s(in_%s),\n", inputs[i], inputs[i]
         }
         print "      .trigger(trigger)"

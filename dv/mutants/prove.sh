@@ -7,7 +7,11 @@
 # Applies row ID of dv/mutants/mutants.tsv to a copy of rtl/ and proves that
 # MODULE of the mutated copy and of the original give the same outputs from
 # reset on. MODULE is the module that holds the line, or the one the row
-# names as "proof:MODULE", or the second argument. Prints "ID equivalent"
+# names as "proof:MODULE", or the second argument. A row given as
+# "proof:MODULE:INPUT,..." (MODULE may be empty) holds those inputs low while
+# reset is asserted and in the clock after it, which is only sound where the
+# register that drives each input in the slice is reset low and cannot rise
+# in its first clock out of reset. Prints "ID equivalent"
 # and exits 0 only on an unbounded proof. A trace on which the outputs part
 # prints "ID differs" (exit 1). Anything else, such as an undecided or
 # timed-out proof, a tool error or a line that no longer matches, prints
@@ -49,9 +53,13 @@ cp -R rtl "$work/gate"
 fault_apply "$work/gate/${file#rtl/}"
 
 module=${2:-}
-if [ -z "$module" ] && [ "${test#proof:}" != "$test" ]; then
-  module=${test#proof:}
+held=
+if [ "${test#proof:}" != "$test" ]; then
+  spec=${test#proof:}
+  [ -n "$module" ] || module=${spec%%:*}
+  [ "${spec#*:}" != "$spec" ] && held=${spec#*:}
 fi
+miter_held_low=$(tr ',' ' ' <<< "$held")
 if [ -z "$module" ]; then
   module=$(awk -v line="$line" 'NR <= line && /^module / { name = $2 } END { print name }' "$file")
   module=${module%%(*}
