@@ -61,6 +61,14 @@ when it is off. A closed lane has zero amplitude and reads the middle level
 plus noise on every sample. The injection interface replaces chosen samples
 of chosen lanes with a given code after slicing.
 
+A lane can also be given pair errors. A share of the pairs of every burst
+that the DRAM drives on it, spread evenly over the bursts, is then replaced
+by the illegal pair, and the pairs replaced in each burst are kept for the
+test. The harness enables them only while ``dfi_init_complete`` is high and
+no retrain or eye-scan request is up. ``dfi_init_complete`` stays high
+through a retrain, so the slice's own training bursts would otherwise carry
+the errors too.
+
 2.3 Transmit channel
 --------------------
 
@@ -186,9 +194,10 @@ data that reached the DRAM.
 2.7 Self-test
 -------------
 
-The test ``models`` runs the code, channel and DRAM models against cases
-worked from the interface specification, without the RTL. Its groups are
-listed in the table below.
+The test ``models`` runs the code, channel and DRAM models, and the monitor
+and escalation parts of the transaction-level model, against cases worked
+from the interface specification, without the RTL. Its groups are listed in
+the table below.
 
 ======================  =====================================================
 Group                   Checks
@@ -215,6 +224,14 @@ Round trip              100 writes and reads through the moderate channel at
 DRAM                    RD and WR timing, write CRC, illegal pairs written as
                         0, MRW range, RDTR sources, FIFO mode, refresh rules,
                         EDC collision
+Pair errors             Pairs replaced at rates of 0.25 and 0.1 only while
+                        enabled, the slicer reading them, other lanes clean
+Monitor all-clear       16 quiet boundaries, restart by an alarm, wait for the
+                        first burst result before training is done and after
+                        a retrain, however long the link is idle
+Escalation              Stop at RETRAIN_LIMIT, count kept through an
+                        all-clear inside a retrain or eye scan, restart,
+                        software retrain not counted, limit 0
 ======================  =====================================================
 
 3 Harness
@@ -343,7 +360,15 @@ centre with both roundings and the pass decision against the minimum width,
 the lanes retried and marked dead over a step's attempts, and the steps of a
 restart. Its monitor keeps the exact saturating counters and a 16-bucket
 window that includes the bucket in progress, with alarms that leave out dead
-lanes and the CRC failures of their byte groups.
+lanes and the CRC failures of their byte groups. It also keeps the quiet
+count of bucket ends with no alarm, up to the 16 of the all-clear. Before
+training is done, and from the end of a retrain, the count is held at zero
+until the monitor takes in the next result of a controller burst (the data
+of a RD or the CRC word of a WR). Its escalation part counts the completed
+retrains caused by an alarm, stops escalation at a crossing that finds the
+count at RETRAIN_LIMIT, and clears the count and a stop on the all-clear
+except while a retrain or eye scan runs. It gives the retrain state as
+STATUS reports it.
 
 3.6 Builds and runs
 -------------------

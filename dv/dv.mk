@@ -159,9 +159,10 @@ $(DV_MIN_BIN): $(DV_RTL) $(DV_SVA) $(DV_SRCS) $(DV_HDRS) | $(DV_BIN)
 	  > $(DV_BUILD)/build_$(DV_SIM)_min.log 2>&1 || \
 	  { tail -n 40 $(DV_BUILD)/build_$(DV_SIM)_min.log; exit 1; }
 
-$(DV_MODEL_BIN): $(DV_MODELS) $(DV_TB)/model_test.cpp $(DV_HDRS)
+$(DV_MODEL_BIN): $(DV_MODELS) $(DV_TB)/tlm.cpp $(DV_TB)/model_test.cpp $(DV_HDRS)
 	@mkdir -p $(DV_BUILD)
-	$(CXX) $(DV_OPT_FAST) $(DV_CFLAGS) $(DV_INCS) -o $@ $(DV_MODELS) $(DV_TB)/model_test.cpp
+	$(CXX) $(DV_OPT_FAST) $(DV_CFLAGS) $(DV_INCS) -o $@ $(DV_MODELS) $(DV_TB)/tlm.cpp \
+	  $(DV_TB)/model_test.cpp
 
 # ----------------------------------------------------------------------------
 # Test runs

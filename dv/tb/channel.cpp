@@ -934,11 +934,54 @@ void Channel::dram_sample_burst(int index, int64_t first_ui, int* levels) {
 }
 
 // ----------------------------------------------------------------------------
+// Pair errors
+// ----------------------------------------------------------------------------
+void Channel::set_pair_errors(int lane, double rate, uint8_t first,
+                              uint8_t second) {
+  if (rate < 0.0 || rate > 1.0)
+    throw std::runtime_error("channel: pair error rate must lie in 0 to 1");
+  PairErrors& errors = rx_.at(lane).errors;
+  errors.rate = rate;
+  errors.credit = 0.0;
+  errors.first = first;
+  errors.second = second;
+}
+
+uint32_t Channel::replaced_pairs(int lane, int64_t first_ui) const {
+  const auto& bursts = rx_.at(lane).errors.bursts;
+  auto found = bursts.find(first_ui);
+  return found == bursts.end() ? 0 : found->second;
+}
+
+// ----------------------------------------------------------------------------
 // Burst drive for the DRAM
 // ----------------------------------------------------------------------------
 bool Channel::drive_burst(int index, int64_t first_ui, const Symbols& symbols,
                           bool keep_driven) {
   RxLane& lane = rx_.at(index);
+
+  // Pair errors of an open gate
+  Symbols driven = symbols;
+  PairErrors& errors = lane.errors;
+  if (error_gate_ && errors.rate > 0.0) {
+    uint32_t mask = 0;
+    for (int pair = 0; pair < kPairs; ++pair) {
+      errors.credit += errors.rate;
+      if (errors.credit < 1.0 - 1e-9) continue;
+      errors.credit -= 1.0;
+      driven[2 * pair] = errors.first;
+      driven[2 * pair + 1] = errors.second;
+      mask |= 1u << pair;
+    }
+    if (mask) {
+      errors.bursts[first_ui] = mask;
+      errors.replaced += uint64_t(__builtin_popcount(mask));
+    }
+    while (!errors.bursts.empty() &&
+           errors.bursts.begin()->first < first_ui - 40 * 4096)
+      errors.bursts.erase(errors.bursts.begin());
+  }
+
   bool collided = false;
   for (int j = 0; j < kSyms; ++j) {
     int64_t ui = first_ui + j;
@@ -948,7 +991,7 @@ bool Channel::drive_burst(int index, int64_t first_ui, const Symbols& symbols,
       if (keep_driven) continue;
     }
     lane.drive_tag[slot] = ui;
-    lane.drive_level[slot] = int8_t(code_level(symbols[j]));
+    lane.drive_level[slot] = int8_t(code_level(driven[j]));
   }
   if (first_ui + kSyms - 1 > lane.driven_last) lane.driven_last = first_ui + kSyms - 1;
   return collided;

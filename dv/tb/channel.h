@@ -113,6 +113,16 @@ class Channel {
   void inject_rx(int lane, int64_t sample, uint8_t code);
   void inject_tx(int lane, int64_t ui, int level);
 
+  // Pair errors: while the gate is open, a share `rate` (0 to 1) of the
+  // pairs of every burst driven on the lane is replaced by the two symbols
+  // given, spread evenly over the bursts. The harness opens the gate while
+  // dfi_init_complete is high and no retrain or eye-scan request is up. The
+  // pairs replaced in each burst are kept for 4,096 clocks, by burst start.
+  void set_pair_errors(int lane, double rate, uint8_t first, uint8_t second);
+  void set_error_gate(bool open) { error_gate_ = open; }
+  uint32_t replaced_pairs(int lane, int64_t first_ui) const;
+  uint64_t pairs_replaced(int lane) const { return rx_.at(lane).errors.replaced; }
+
   // First RX sample n (n + pi/64 at or after arrival) of DRAM UI dram_ui
   int64_t rx_sample_of(int lane, int64_t dram_ui, int pi) const;
   static int64_t write_sample_ui(int64_t clock, int wl, int symbol) {
@@ -171,6 +181,15 @@ class Channel {
     double low[3];
   };
 
+  struct PairErrors {
+    double   rate = 0.0;
+    double   credit = 0.0;
+    uint8_t  first = 0;
+    uint8_t  second = 0;
+    uint64_t replaced = 0;
+    std::map<int64_t, uint32_t> bursts;  // first UI, replaced pairs
+  };
+
   struct RxLane {
     double  skew = 0.0;
     double  offset_upper = 0.0;
@@ -195,6 +214,7 @@ class Channel {
     int64_t driven_last = kNever;
     bool    eye_valid = false;
     LaneEye eye;
+    PairErrors errors;
 
     // Noise-free value and decision per five-symbol window, kept while the
     // sampling fraction and the thresholds stay put
@@ -260,6 +280,7 @@ class Channel {
   std::vector<TxLane> tx_;
   std::multimap<int64_t, std::pair<int, int>> rx_inject_;  // key, lane, value
   std::multimap<int64_t, std::pair<int, int>> tx_inject_;
+  bool error_gate_ = false;
   uint64_t tx_bubbles_ = 0;
   uint64_t drift_steps_ = 0;
   int64_t last_drift_clock_ = -1;

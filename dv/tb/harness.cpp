@@ -202,6 +202,12 @@ void Harness::sample_outputs() {
   bool     valid = top.dram_cmd_valid && !reset_asserted_;
   int      op    = top.dram_cmd_op;
   uint32_t addr  = top.dram_cmd_addr;
+
+  // dfi_init_complete stays high through a retrain, so the pair-error gate
+  // also shuts while a retrain or eye-scan request is up. The slice's own
+  // training bursts then run clean.
+  bool job_request = top.dfi_phyupd_req && top.dfi_phyupd_type != 0;
+  channel_->set_error_gate(!reset_asserted_ && top.dfi_init_complete && !job_request);
   dram_->clock(clock, valid, op, addr);
   if (valid && op != kOpNop && op != 7) {
     if (op == kOpRef) last_refresh_ = clock;

@@ -17,6 +17,7 @@
 #include "channel.h"
 #include "code.h"
 #include "dram.h"
+#include "tlm.h"
 
 namespace pk {
 namespace {
@@ -1112,6 +1113,189 @@ void test_dram_refresh(const LineCode& code) {
         "REF at 2 x tREFI accepted, REF inside tRFC flagged");
 }
 
+
+// ----------------------------------------------------------------------------
+// Channel pair errors
+// ----------------------------------------------------------------------------
+void test_channel_pair_errors(const LineCode& code) {
+  group_name = "channel pair errors";
+  Link link(ChannelConfig::ideal(), code);
+  Dram& dram = link.dram;
+  Stimulus stimulus(31);
+  Burst data = random_burst(stimulus);
+  dram.write_memory(0x40, data);
+  link.channel.set_pair_errors(3, 0.25, code.illegal_first(), code.illegal_second());
+  link.channel.set_pair_errors(17, 0.1, code.illegal_first(), code.illegal_second());
+
+  // Gate shut, then open, then shut again
+  link.command(20, kOpRd, 0x40);
+  link.run_to(21);
+  link.channel.set_error_gate(true);
+  link.command(22, kOpRd, 0x40);
+  link.command(23, kOpRd, 0x40);
+  link.run_to(23);
+  link.channel.set_error_gate(false);
+  link.command(24, kOpRd, 0x40);
+  link.run_to(34);
+
+  check(link.channel.replaced_pairs(3, 40 * 28) == 0 && link.channel.replaced_pairs(3, 40 * 32) == 0,
+        "no pair replaced with the gate shut");
+  const uint32_t every_fourth = 0x88888;
+  check(link.channel.replaced_pairs(3, 40 * 30) == every_fourth &&
+            link.channel.replaced_pairs(3, 40 * 31) == every_fourth,
+        "rate 0.25: pairs 3, 7, 11, 15 and 19 of each burst (mask %05x)",
+        link.channel.replaced_pairs(3, 40 * 30));
+  check(link.channel.replaced_pairs(17, 40 * 30) == 0x80200 &&
+            link.channel.replaced_pairs(17, 40 * 31) == 0x80200,
+        "rate 0.1: pairs 9 and 19 of each burst (mask %05x)",
+        link.channel.replaced_pairs(17, 40 * 30));
+  check(link.channel.pairs_replaced(3) == 10 && link.channel.pairs_replaced(17) == 4 &&
+            link.channel.pairs_replaced(4) == 0,
+        "replaced pair counts");
+
+  // The slicer reads the replaced pairs, and the other lanes are untouched
+  uint32_t flags = 0;
+  code.decode(interval_symbols(link, 3, 30), &flags);
+  check(flags == every_fourth, "lane 3 decodes illegal pairs %05x", flags);
+  Symbols expected;
+  code.encode(data[3], expected);
+  check(interval_symbols(link, 3, 28) == expected && interval_symbols(link, 3, 32) == expected,
+        "lane 3 clean with the gate shut");
+  bool ok = true;
+  for (int lane = 0; lane < kDqLanes; ++lane) {
+    if (lane == 3) continue;
+    code.encode(data[lane], expected);
+    ok &= interval_symbols(link, lane, 30) == expected;
+  }
+  check(ok, "other DQ lanes clean");
+
+  // Rate 0 stops them, and a rate outside 0 to 1 is refused
+  link.channel.set_pair_errors(3, 0.0, code.illegal_first(), code.illegal_second());
+  link.channel.set_error_gate(true);
+  link.command(40, kOpRd, 0x40);
+  link.run_to(50);
+  check(link.channel.replaced_pairs(3, 40 * 48) == 0, "rate 0 replaces nothing");
+  bool refused = false;
+  try {
+    link.channel.set_pair_errors(3, 1.5, code.illegal_first(), code.illegal_second());
+  } catch (const std::runtime_error&) {
+    refused = true;
+  }
+  check(refused, "rate 1.5 refused");
+}
+
+// ----------------------------------------------------------------------------
+// Monitor all-clear and retrain escalation
+// ----------------------------------------------------------------------------
+void test_monitor_quiet() {
+  group_name = "monitor all-clear";
+  tlm::MonitorConfig config;
+  config.bucket_log2 = 2;
+  config.lane_level  = 4;
+  tlm::Monitor monitor(config);
+
+  // Held before training is done, then until the first burst result
+  monitor.wait_for_traffic();
+  monitor.advance(100);
+  check(monitor.waiting() && monitor.quiet() == 0, "held before training is done");
+  monitor.traffic(100);
+  check(!monitor.waiting() && monitor.quiet() == 0, "the first result ends the wait");
+  monitor.advance(100 + 4 * 15);
+  check(monitor.quiet() == 15 && !monitor.all_clear(), "15 boundaries (%d)", monitor.quiet());
+  monitor.advance(100 + 4 * 16);
+  check(monitor.all_clear(), "all-clear at the 16th boundary");
+
+  // An alarm restarts the count, which runs again once the alarm has fallen
+  monitor.illegal(5, 4, 170);
+  check(monitor.lane_alarm(5) && monitor.quiet() == 0, "alarm restarts the count");
+  monitor.advance(170 + 4 * 15);
+  check(monitor.lane_alarm(5) && monitor.quiet() == 0, "alarm held for 15 buckets");
+  monitor.advance(170 + 4 * 16);
+  check(!monitor.lane_alarm(5) && monitor.quiet() == 1, "first quiet boundary with the alarm gone");
+  monitor.advance(170 + 4 * 31);
+  check(monitor.all_clear(), "all-clear 16 boundaries after the alarm fell");
+
+  // The end of a retrain clears the windows and waits for traffic however
+  // long the link stays idle
+  monitor.illegal(2, 3, 300);
+  monitor.retrain_done(310);
+  check(monitor.lane_window(2) == 0 && monitor.quiet() == 0 && !monitor.all_clear(),
+        "retrain end clears the windows and the count");
+  check(monitor.illegal_count(2) == 3 && monitor.illegal_count(5) == 4, "exact counts kept");
+  monitor.advance(310 + 4 * 100);
+  check(monitor.waiting() && monitor.quiet() == 0, "idle link after a retrain");
+  monitor.traffic(800);
+  monitor.advance(800 + 4 * 16);
+  check(monitor.all_clear(), "all-clear one window after the first result");
+
+  // A first result with errors ends the wait and raises the alarm
+  monitor.retrain_done(1000);
+  monitor.traffic(1010);
+  monitor.illegal(7, 9, 1010);
+  check(!monitor.waiting() && monitor.lane_alarm(7) && monitor.quiet() == 0,
+        "first result crossing the level");
+
+  // A long gap passes the 16 boundaries at once
+  monitor.advance(1000000);
+  check(monitor.all_clear() && monitor.lane_window(7) == 0, "long gap");
+}
+
+void test_escalation_model() {
+  group_name = "retrain escalation";
+  using tlm::Escalation;
+
+  // RETRAIN_LIMIT 2 with no all-clear between the retrains
+  Escalation model(2);
+  check(model.state() == 0, "idle");
+  check(model.crossing() == Escalation::kRetrain && model.state() == 1, "first crossing");
+  check(model.crossing() == Escalation::kIgnored, "crossing while needed dropped");
+  model.grant();
+  check(model.state() == 2 && model.count() == 0, "granted");
+  check(model.crossing() == Escalation::kIgnored, "crossing while running dropped");
+  check(!model.all_clear() && model.count() == 0, "all-clear while running");
+  model.done();
+  check(model.state() == 0 && model.count() == 1, "first retrain counted");
+  model.crossing();
+  model.grant();
+  model.done();
+  check(model.count() == 2, "second retrain counted");
+  check(model.crossing() == Escalation::kStop && model.state() == 3, "third crossing stops");
+  check(model.crossing() == Escalation::kIgnored && model.state() == 3, "stopped");
+  check(model.all_clear() && model.state() == 0 && model.count() == 0, "all-clear restarts");
+  check(!model.all_clear(), "all-clear with nothing to clear");
+
+  // The count is kept through an all-clear while a retrain runs
+  Escalation kept(2);
+  kept.crossing();
+  kept.grant();
+  kept.done();
+  kept.crossing();
+  kept.grant();
+  check(!kept.all_clear(), "all-clear inside the second retrain ignored");
+  kept.done();
+  check(kept.count() == 2 && kept.crossing() == Escalation::kStop, "stop after two retrains");
+
+  // The count is kept through an all-clear while an eye scan runs
+  Escalation scanned(1);
+  scanned.crossing();
+  scanned.grant();
+  scanned.done();
+  scanned.scan(true);
+  check(!scanned.all_clear() && scanned.count() == 1, "all-clear inside an eye scan ignored");
+  scanned.scan(false);
+  check(scanned.all_clear() && scanned.count() == 0, "all-clear after the eye scan");
+
+  // A software retrain is not counted, and a limit of 0 stops at once
+  Escalation software(1);
+  software.software_retrain();
+  check(software.state() == 1, "software retrain needed");
+  software.grant();
+  software.done();
+  check(software.count() == 0, "software retrain not counted");
+  Escalation none(0);
+  check(none.crossing() == Escalation::kStop && none.state() == 3, "limit 0 stops at once");
+}
+
 }  // namespace
 }  // namespace pk
 
@@ -1135,6 +1319,9 @@ int main(int argc, char** argv) {
     pk::test_round_trip(shared);
     pk::test_dram_training(shared);
     pk::test_dram_refresh(shared);
+    pk::test_channel_pair_errors(shared);
+    pk::test_monitor_quiet();
+    pk::test_escalation_model();
   } catch (const std::exception& error) {
     std::printf("FAIL %s: exception %s\n", pk::group_name, error.what());
     ++pk::failures;

@@ -358,12 +358,12 @@ class MonitorRef {
     wanted_ = window_.retrain_wanted();
   }
   void clear_windows(int64_t clock) {
-    window_ = tlm::Monitor(config_);
-    window_.set_dead(dead_);
-    window_.advance(at(clock));
+    window_.retrain_done(at(clock));
     wanted_   = false;
     crossing_ = -1;
   }
+  void wait_for_traffic() { window_.wait_for_traffic(); }
+  void traffic(int64_t clock) { window_.traffic(at(clock)); }
   void clear_counters() { exact_.clear_counters(); }
 
   const tlm::Monitor& exact() const { return exact_; }

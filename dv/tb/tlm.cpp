@@ -1,5 +1,5 @@
 // ============================================================================
-// tlm.cpp : transaction-level model of codec, sequencer and monitor
+// tlm.cpp : transaction-level model of codec, sequencer, monitor and escalation
 // ============================================================================
 #include "tlm.h"
 
@@ -168,14 +168,48 @@ uint64_t Monitor::bucket_of(uint64_t clock) const {
 void Monitor::advance(uint64_t clock) {
   uint64_t target = bucket_of(clock);
   if (target <= current_) return;
-  // Every bucket passed over is emptied as it is entered
-  uint64_t steps = std::min<uint64_t>(target - current_, kBuckets);
+
+  // Every bucket passed over is emptied as it is entered, and each boundary
+  // counts toward the all-clear once the alarms have fallen
+  uint64_t passed = target - current_;
+  uint64_t steps  = std::min<uint64_t>(passed, kBuckets);
   for (uint64_t i = 1; i <= steps; ++i) {
-    int slot = static_cast<int>((target - steps + i) % kBuckets);
+    int slot = static_cast<int>((current_ + i) % kBuckets);
     lane_bucket_[slot].fill(0);
     crc_bucket_[slot].fill(0);
+    if (alarms() || waiting_) quiet_ = 0;
+    else if (quiet_ < kBuckets) ++quiet_;
+  }
+
+  // Boundaries beyond the first 16 meet empty windows
+  if (passed > steps) {
+    if (alarms() || waiting_) quiet_ = 0;
+    else quiet_ = static_cast<int>(std::min<uint64_t>(kBuckets, quiet_ + (passed - steps)));
   }
   current_ = target;
+}
+
+void Monitor::note_quiet() {
+  if (alarms() || waiting_) quiet_ = 0;
+}
+
+void Monitor::retrain_done(uint64_t clock) {
+  advance(clock);
+  for (auto& bucket : lane_bucket_) bucket.fill(0);
+  for (auto& bucket : crc_bucket_) bucket.fill(0);
+  wait_for_traffic();
+}
+
+void Monitor::wait_for_traffic() {
+  waiting_ = true;
+  quiet_   = 0;
+}
+
+// The boundaries up to the clock of the result still wait
+void Monitor::traffic(uint64_t clock) {
+  advance(clock);
+  waiting_ = false;
+  note_quiet();
 }
 
 void Monitor::bump(uint32_t& counter, uint32_t by) {
@@ -188,6 +222,7 @@ void Monitor::add_event(int lane, int group, uint32_t count, uint64_t clock) {
   int slot = static_cast<int>(current_ % kBuckets);
   if (lane >= 0) lane_bucket_[slot][lane] += count;
   if (group >= 0) crc_bucket_[slot][group] += count;
+  note_quiet();
 }
 
 void Monitor::illegal(int lane, int count, uint64_t clock) {
@@ -250,6 +285,59 @@ uint32_t Monitor::alarms() const {
 
 bool Monitor::retrain_wanted() const {
   return alarms() != 0;
+}
+
+// ============================================================================
+// Retrain escalation
+// ============================================================================
+// A crossing finds the count at the limit and stops escalation, or asks for
+// a retrain that counts once it completes. Crossings while a retrain is
+// needed or runs are dropped. The all-clear restarts escalation, but never
+// while a retrain or eye scan runs, because the monitor sees no traffic then.
+Escalation::Outcome Escalation::crossing() {
+  if (stopped_ || needed_ || running_) return kIgnored;
+  if (count_ >= limit_) {
+    stopped_ = true;
+    return kStop;
+  }
+  needed_   = true;
+  by_alarm_ = true;
+  return kRetrain;
+}
+
+void Escalation::software_retrain() {
+  if (needed_ || running_) return;
+  needed_   = true;
+  by_alarm_ = false;
+}
+
+void Escalation::grant() {
+  if (!needed_) return;
+  needed_  = false;
+  running_ = true;
+}
+
+void Escalation::done() {
+  if (!running_) return;
+  running_ = false;
+  if (by_alarm_ && count_ < 15) ++count_;
+}
+
+void Escalation::scan(bool running) {
+  scanning_ = running;
+}
+
+bool Escalation::all_clear() {
+  if (running_ || scanning_ || (count_ == 0 && !stopped_)) return false;
+  count_   = 0;
+  stopped_ = false;
+  return true;
+}
+
+int Escalation::state() const {
+  if (stopped_) return 3;
+  if (running_) return 2;
+  return needed_ ? 1 : 0;
 }
 
 }  // namespace tlm

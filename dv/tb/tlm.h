@@ -1,5 +1,5 @@
 // ============================================================================
-// tlm.h : transaction-level model of codec, sequencer and monitor
+// tlm.h : transaction-level model of codec, sequencer, monitor and escalation
 // ============================================================================
 #ifndef PK_TB_TLM_H
 #define PK_TB_TLM_H
@@ -121,14 +121,28 @@ class Monitor {
   uint32_t alarms() const;          // ALARMS register layout
   bool     retrain_wanted() const;  // an alarm on the slice or a live lane
 
+  // All-clear: a quiet count of bucket boundaries with no alarm reaches 16.
+  // Before training is done, and from the end of a retrain or eye scan, the
+  // count is held at zero until the monitor takes in the next result of a
+  // controller burst (the data of a RD or the CRC word of a WR).
+  void retrain_done(uint64_t clock);  // clears the windows as well
+  void wait_for_traffic();
+  void traffic(uint64_t clock);
+  int  quiet() const { return quiet_; }
+  bool waiting() const { return waiting_; }
+  bool all_clear() const { return quiet_ >= kBuckets; }
+
  private:
   void     bump(uint32_t& counter, uint32_t by);
   void     add_event(int lane, int group, uint32_t count, uint64_t clock);
+  void     note_quiet();
   uint64_t bucket_of(uint64_t clock) const;
 
   MonitorConfig config_;
   uint32_t      dead_    = 0;
   uint64_t      current_ = 0;  // bucket index in progress
+  int           quiet_   = 0;  // boundaries passed with no alarm, up to 16
+  bool          waiting_ = false;
 
   std::array<uint32_t, kRxLanes> illegal_{};
   std::array<uint32_t, kGroups>  crc_rd_{};
@@ -137,6 +151,41 @@ class Monitor {
   // Ring of buckets: per-lane illegal pairs and per-group CRC failures
   std::array<std::array<uint32_t, kRxLanes>, kBuckets> lane_bucket_{};
   std::array<std::array<uint32_t, kGroups>, kBuckets>  crc_bucket_{};
+};
+
+// ============================================================================
+// Retrain escalation
+// ============================================================================
+// Retrain state of the update controller. Crossings are rising edges of the
+// retrain alarm after dfi_init_complete. The grant and end of each retrain or
+// eye scan and the monitor's all-clear are given as they happen.
+class Escalation {
+ public:
+  enum Outcome { kIgnored, kRetrain, kStop };
+
+  explicit Escalation(int limit = 3) { set_limit(limit); }
+
+  void    set_limit(int limit) { limit_ = limit & 15; }
+  Outcome crossing();
+  void    software_retrain();  // TRAIN_START after dfi_init_complete
+  void    grant();
+  void    done();
+  void    scan(bool running);
+  bool    all_clear();  // true where it cleared a count or a stop
+
+  int  state() const;  // STATUS.RETRAIN
+  int  count() const { return count_; }
+  bool stopped() const { return stopped_; }
+  bool running() const { return running_; }
+
+ private:
+  int  limit_    = 3;
+  int  count_    = 0;
+  bool needed_   = false;
+  bool running_  = false;
+  bool scanning_ = false;
+  bool stopped_  = false;
+  bool by_alarm_ = false;  // the retrain needed or running counts
 };
 
 }  // namespace tlm
