@@ -9,8 +9,8 @@ Every top-level test drives the whole slice ``pk_slice`` through its ports
 in the C++ testbench. A controller model issues DFI traffic and answers
 PHY-update requests, a channel model per lane and a DRAM model stand on the
 AFE and DRAM sides, and a transaction-level model gives the expected codec,
-sequencer and monitor results. Expected values come from these models and
-from the interface specification, never from the RTL.
+sequencer, monitor and retrain escalation results. Expected values come from
+these models and from the interface specification, never from the RTL.
 
 Three invariants are checked in every clock of every test, in addition to
 what each test checks itself:
@@ -493,6 +493,61 @@ absent_units_min       1      EYE_CFG kept, EYE_START and EYE_ABORT ignored     
                               and a second UPDATE_REQ straight after a swap is
                               served after MIN_INTERVAL.
 =====================  =====  ================================================  ==============
+
+4.4 Long Retrains
+-----------------
+
+A retrain takes about 25,800 clocks, many alarm windows at a small
+BUCKET_LOG2. In these tests the channel model replaces every fourth pair of
+one lane's read bursts while the controller has the link, so each retrain
+trains clean and the lane crosses its alarm level again after it. As each
+retrain ends, the test queues one RD and holds back random traffic until its
+data has returned. The controller issues its REF first, then that RD, so the
+failing lane's read is the first burst result after the retrain. A WR issued
+with the RD would not do, because its CRC word comes back ahead of the read
+data.
+
+A transaction-level escalation model runs in every clock on the monitor
+reference's alarms, on every burst result of the controller and on the
+retrain grant and end seen on the ports. It follows the interface
+specification, sections 5.4 and 5.5. The model counts each completed retrain
+caused by an alarm and stops escalation at a crossing that finds the count
+at RETRAIN_LIMIT. The count is cleared on the all-clear, but never while a
+retrain runs. The all-clear needs 16 bucket ends with no alarm, counted from
+the first burst result after the end of a retrain. The bucket phase is not
+measured, so a crossing that an all-clear could decide must lie at least one
+bucket and 16 clocks from it, or the run fails as undecided. A crossing whose
+burst is the first result after a retrain is decided, since that burst also
+raises the alarm.
+
+The tests are listed in the table below.
+
+============================  =====  ==============================================  ==============
+Test                          Seeds  Stimulus and checks                             Covers
+============================  =====  ==============================================  ==============
+escalation_long_retrain_log9  1      RETRAIN_LIMIT 2, BUCKET_LOG2 9 (a window of     Escalation,
+                                     8,192 clocks, under a third of a retrain),      long retrain
+                                     LANE_ALARM 4, brought up by restore. The
+                                     retrain requests, irq (ESCALATION alone
+                                     enabled), IRQ_STATUS and STATUS.RETRAIN, read
+                                     every 256 clocks, against the escalation
+                                     model: a request within 1,024 clocks of each
+                                     crossing that the model retrains on and no
+                                     other, exactly two retrains, then ESCALATION
+                                     within 64 clocks of the third crossing. While
+                                     the stop holds, for 20,000 clocks, no request,
+                                     retrain state 3 and at least one read of the
+                                     other lanes checked per 50 clocks. LANE_DEAD
+                                     zero after every retrain, ILLEGAL and CRC
+                                     counts equal to the monitor reference.
+escalation_long_retrain_log0  1      As escalation_long_retrain_log9 at BUCKET_LOG2  Escalation,
+                                     0. The stop holds only up to the first 32       buckets of one
+                                     clocks without a failing read, normally in a    clock
+                                     refresh gap, where the all-clear restarts
+                                     escalation. The run then checks the next
+                                     retrain request against the model and ends
+                                     2,000 clocks after the restart.
+============================  =====  ==============================================  ==============
 
 5 Drift Tracking Tests
 ======================

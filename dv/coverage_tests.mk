@@ -12,7 +12,10 @@
 # missing. A run whose points the others all reach was then taken out.
 # track_range alone reaches a threshold at its range end, cmd_in_init_step
 # the sequencer's drain after an abandoned step, and monitor_saturate the
-# monitor's saturated bucket and a clear among events.
+# monitor's saturated bucket and a clear among events. The two
+# escalation_long_retrain runs are left out. Each takes about 70 s on the
+# instrumented model, and merged with this list they reach no line, branch
+# or cover point that it misses.
 COV_TESTS := \
   train_all_dead.1 \
   reg_access.1 \

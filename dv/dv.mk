@@ -184,7 +184,8 @@ DV_LONG    ?= eye_scan.1 eye_scan.2 eye_scan_abort.1 track_drift.1 both_eyes_clo
               eye_scan_denied.1 track_retrain_hold.1 track_retrain_hold.2 \
               update_cost_rl16.1 eye_scan_command.1 update_cost.1 track_drift_max.1 \
               eye_scan_low_phase.1 eye_scan_in_gap.1 dead_lane_alarm.1 train_restart.1 \
-              track_restore.1 escalation.1 probe_in_delay.1 track_wrap.1 \
+              track_restore.1 escalation.1 escalation_long_retrain_log0.1 \
+              escalation_long_retrain_log9.1 probe_in_delay.1 track_wrap.1 \
               probe_then_rdtr.1 gap_last_restore.1 track_config_change.1 \
               track_config_change.2 track_config_change.3
 DV_ORDER   := $(addprefix $(DV_RESULTS)/,$(addsuffix .status, \

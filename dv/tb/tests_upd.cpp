@@ -2199,6 +2199,407 @@ int test_dead_lane_alarm(const TestArgs& args) {
 }
 
 // ============================================================================
+// escalation_long_retrain
+// ============================================================================
+// A lane whose reads carry illegal pairs whenever the controller has the
+// link, so every retrain trains clean and the errors return after it. A
+// retrain lasts many alarm windows. The monitor reference and the
+// escalation model run in every clock on the reference's alarms, the
+// controller's burst results and the retrain handshake of the ports, and the
+// slice's retrain requests, interrupt and retrain state are recorded beside
+// them.
+class EscalationWatch {
+ public:
+  struct Crossing {
+    int64_t                  clock;
+    tlm::Escalation::Outcome outcome;
+    int                      count;   // retrain count it found
+    int64_t                  margin;  // clocks to the nearest all-clear that mattered
+    bool                     first;   // its burst ended the wait for traffic
+  };
+
+  EscalationWatch(Bench& b, int limit, int bucket_log2)
+      : model(limit), b_(b), slack_((int64_t(1) << bucket_log2) + 16), log2_(bucket_log2) {
+    b.h.add_monitor([this] { step(); });
+  }
+
+  tlm::Escalation                      model;
+  std::vector<Crossing>                crossings;
+  std::vector<int64_t>                 clears;  // all-clears that cleared a count or a stop
+  std::vector<std::pair<int64_t, int>> states;  // model state changes
+  std::vector<int64_t>                 requests;  // slice retrain requests
+  std::vector<int64_t>                 grants;
+  std::vector<int64_t>                 dones;  // seq_retrain_done, the clock before the fall
+  int64_t                              stop     = -1;
+  int64_t                              lifted   = -1;  // first all-clear after the stop
+  int64_t                              irq_rise = -1;
+
+  int64_t slack() const { return slack_; }
+
+  // A slice retrain request that the model has not asked for within 16
+  // clocks, or a retrain that the model asked for and the slice has not
+  // requested within the bound
+  bool diverged(int64_t clock) const {
+    size_t asked = retrains_asked();
+    if (requests.size() > asked) return clock - requests.back() > 16;
+    if (asked > requests.size()) return clock - last_asked() > kRetrainBound;
+    return false;
+  }
+  size_t retrains_asked() const {
+    size_t n = 0;
+    for (const auto& c : crossings) n += c.outcome == tlm::Escalation::kRetrain ? 1 : 0;
+    return n;
+  }
+  int64_t last_asked() const {
+    for (auto it = crossings.rbegin(); it != crossings.rend(); ++it) {
+      if (it->outcome == tlm::Escalation::kRetrain) return it->clock;
+    }
+    return -1;
+  }
+  // Model state over a span of clocks, or -1 where it changed inside it
+  int stable_state(int64_t from, int64_t to) const {
+    int state = 0;
+    for (const auto& change : states) {
+      if (change.first > to) break;
+      if (change.first > from) return -1;
+      state = change.second;
+    }
+    return state;
+  }
+
+ private:
+  void step();
+  void judge(int64_t clock);
+
+  Bench&              b_;
+  int64_t             slack_;
+  int                 log2_;
+  std::deque<int64_t> crc_words_;  // clocks at which WR CRC words are taken in
+  bool                req_q_     = false;
+  bool                granted_   = false;
+  bool                wanted_q_  = false;
+  bool                waiting_q_ = false;
+  int                 quiet_q_   = 0;
+  int                 state_q_   = 0;
+};
+
+void EscalationWatch::step() {
+  if (b_.h.in_reset()) {
+    req_q_ = granted_ = wanted_q_ = false;
+    crc_words_.clear();
+    return;
+  }
+  Vpk_slice&    top   = b_.h.dut();
+  const int64_t clock = b_.now();
+  const bool    req   = b_.h.phyupd_req();
+  const bool    init  = b_.h.init_complete();
+
+  // Retrain handshake
+  if (req && !req_q_ && b_.h.phyupd_type() == kTypeRetrain) requests.push_back(clock);
+  if (req && top.dfi_phyupd_ack && !granted_ && b_.h.phyupd_type() == kTypeRetrain) {
+    granted_ = true;
+    grants.push_back(clock);
+    model.grant();
+  }
+  if (!req && req_q_ && granted_) {
+    granted_ = false;
+    dones.push_back(clock - 1);
+    model.done();
+    b_.ref.clear_windows(clock - 1);
+  }
+  req_q_ = req;
+
+  // Burst results that the read hook does not see
+  if (top.dram_cmd_valid && top.dram_cmd_op == kOpWr) {
+    crc_words_.push_back(b_.inject.write_event(clock));
+  }
+  while (!crc_words_.empty() && crc_words_.front() <= clock) {
+    b_.ref.traffic(crc_words_.front());
+    crc_words_.pop_front();
+  }
+
+  // Monitor reference and model
+  if (!init) b_.ref.wait_for_traffic();
+  b_.ref.advance(clock);
+  const tlm::Monitor& window = b_.ref.window();
+  const bool          wanted = init && window.retrain_wanted();
+  if (wanted && !wanted_q_) judge(clock);
+  wanted_q_ = wanted;
+  if (window.all_clear() && model.all_clear()) {
+    clears.push_back(clock);
+    if (stop >= 0 && lifted < 0) lifted = clock;
+  }
+  quiet_q_   = window.quiet();
+  waiting_q_ = window.waiting();
+  if (model.state() != state_q_) {
+    states.push_back({clock, model.state()});
+    state_q_ = model.state();
+  }
+
+  // The interrupt pin carries ESCALATION alone
+  if (b_.h.irq() && irq_rise < 0) irq_rise = clock;
+}
+
+// An all-clear near the crossing decides it only where the count or a stop
+// is there to clear. The bucket phase is not measured here, so each such
+// all-clear must lie a bucket and 16 clocks away. A crossing whose burst is
+// the first result after a retrain needs no margin ahead, because that burst
+// ends the wait and raises the alarm within a few clocks.
+void EscalationWatch::judge(int64_t clock) {
+  const int     count  = model.count();
+  const bool    first  = waiting_q_;
+  int64_t       margin = clears.empty() ? INT64_MAX : clock - clears.back();
+  const int64_t ahead  = (int64_t(tlm::Monitor::kBuckets) - quiet_q_) << log2_;
+  if ((count > 0 || model.stopped()) && !first) margin = std::min(margin, ahead);
+
+  tlm::Escalation::Outcome outcome = model.crossing();
+  if (outcome == tlm::Escalation::kIgnored) return;
+  if (outcome == tlm::Escalation::kStop) stop = clock;
+  crossings.push_back({clock, outcome, count, margin, first});
+}
+
+// First written address of the controller's range
+uint32_t written_address(Bench& b) {
+  for (uint32_t slot = 0; slot < 256; ++slot) {
+    if (b.ctrl().written(slot * 64u)) return slot * 64u;
+  }
+  return 0;
+}
+
+int run_escalation_long_retrain(const TestArgs& args, int bucket_log2, const char* test) {
+  const int       kLimit  = 2;
+  const uint32_t  kLevel  = 4;
+  const double    kRate   = 0.25;  // five pairs of every read burst
+  const int64_t   kSoak   = 20000;
+  const int64_t   kSample = 256;
+  const int       lane    = static_cast<int>(args.seed % kDqLanes);
+  const LineCode& code    = LineCode::shared();
+  Bench           b(args);
+  EscalationWatch watch(b, kLimit, bucket_log2);
+  b.h.channel().set_pair_errors(lane, kRate, code.illegal_first(), code.illegal_second());
+
+  // Every read goes to the monitor reference as a burst result, and one with
+  // replaced pairs as the slice decodes it. The other lanes are compared
+  // with written data.
+  b.inject.ignore_lanes = 1u << lane;
+  auto compare          = b.ctrl().read_hook;
+  b.ctrl().read_hook    = [&b, lane, compare](const ReadReturn& ret) {
+    b.ref.traffic(ret.clock);
+    int64_t  first_ui = 40 * (ret.dram_clock + b.h.timing().rl);
+    uint32_t mask     = b.h.channel().replaced_pairs(lane, first_ui);
+    if (mask) {
+      const LineCode& table = LineCode::shared();
+      Burst data = ret.known ? ret.expected : b.h.dram().read_memory(ret.addr);
+      std::array<Symbols, kRxLanes> rx = tlm::read_symbols(data);
+      for (int pair = 0; pair < kPairs; ++pair) {
+        if (!((mask >> pair) & 1u)) continue;
+        rx[lane][2 * pair]     = table.illegal_first();
+        rx[lane][2 * pair + 1] = table.illegal_second();
+      }
+      b.ref.read_errors(tlm::decode_burst(rx), ret.clock);
+    }
+    return compare(ret);
+  };
+
+  // Bring-up by restore, with the errors from dfi_init_complete on
+  b.h.reset();
+  b.h.program_timing();
+  b.h.disable_tracking();
+  b.apb().wr(PK_REG_RETRAIN, kLimit);
+  set_monitor(b, bucket_log2, kLevel, 0xFFFF);
+  b.apb().wr(PK_REG_IRQ_ENABLE, PK_IRQ_ESCALATION);
+  b.h.restore_analytic();
+  Controller& ctrl            = b.ctrl();
+  ctrl.config().refresh_first = true;
+  ctrl.config().traffic       = true;
+  b.h.note("%s: BUCKET_LOG2 %d, RETRAIN_LIMIT %d, lane %d, LANE_ALARM %u, pair error rate %.2f",
+           test, bucket_log2, kLimit, lane, kLevel, kRate);
+
+  // --------------------------------------------------------------------------
+  // Retrains up to a stop, and the stop while it holds
+  // --------------------------------------------------------------------------
+  // As each retrain ends, LATENCY is read and a lone RD is queued, after the
+  // REF that the controller issues first when it gets the link back. Random
+  // traffic resumes once the RD's data is in, because a WR's CRC word comes
+  // back ahead of a RD issued with it. The failing lane's result is thus the
+  // first after the retrain, and it crosses the alarm level.
+  std::vector<std::pair<int64_t, int>> samples;  // STATUS.RETRAIN
+  const int64_t end              = b.now() + (kLimit + 2) * 60000 + kSoak;
+  size_t        seen             = 0;
+  int64_t       next             = b.now() + kSample;
+  int64_t       stopped          = -1;
+  uint64_t      compared_at_stop = 0;
+  bool          parted           = false;
+  while (b.now() < end) {
+    b.h.run_until(
+        [&] { return watch.dones.size() != seen || b.now() >= next || watch.diverged(b.now()); },
+        static_cast<uint64_t>(end - b.now()));
+    if (watch.dones.size() != seen) {
+      seen                  = watch.dones.size();
+      ctrl.config().traffic = false;
+      ctrl.read(written_address(b));
+      b.h.read_latency();
+      uint32_t dead = b.apb().rd(PK_REG_LANE_DEAD);
+      b.h.note("%s: retrain %zu granted at %lld, done at %lld", test, seen,
+               static_cast<long long>(watch.grants[seen - 1]),
+               static_cast<long long>(watch.dones[seen - 1]));
+      b.h.check(dead == 0, "%s: LANE_DEAD 0x%05x after retrain %zu", test, dead, seen);
+      bool heard = b.h.run_until([&] { return !b.ref.window().waiting(); }, 2000);
+      b.h.check(heard, "%s: no burst result within 2,000 clocks of retrain %zu", test, seen);
+      ctrl.config().traffic = true;
+    }
+    if (b.now() >= next) {
+      samples.push_back({b.now(), retrain_state(b)});
+      next = b.now() + kSample;
+    }
+    if (watch.diverged(b.now())) {
+      b.h.fail("%s: slice and model part at %lld, %zu retrain requests, %zu asked for, model "
+               "state %d",
+               test, static_cast<long long>(b.now()), watch.requests.size(),
+               watch.retrains_asked(), watch.model.state());
+      parted = true;
+      break;
+    }
+    if (watch.stop >= 0 && stopped < 0) {
+      stopped          = watch.stop;
+      compared_at_stop = b.inject.reads_compared;
+    }
+    if (stopped >= 0 && b.now() >= stopped + kSoak) break;
+    if (watch.lifted >= 0 && b.now() >= watch.lifted + 2000) break;
+    if (watch.grants.size() > static_cast<size_t>(kLimit)) break;
+  }
+  const int64_t  judged_to = b.now();
+  const uint32_t irq       = irq_status(b);
+  const int      state     = retrain_state(b);
+  const uint64_t compared  = b.inject.reads_compared;
+
+  // --------------------------------------------------------------------------
+  // Slice against the model
+  // --------------------------------------------------------------------------
+  for (const auto& c : watch.crossings) {
+    if (c.clock > judged_to) break;
+    const char* what = c.outcome == tlm::Escalation::kStop ? "stop" : "retrain";
+    const char* how  = c.first ? ", first burst after a retrain" : "";
+    if (c.margin == INT64_MAX) {
+      b.h.note("%s: crossing at %lld, count %d: %s%s", test, static_cast<long long>(c.clock),
+               c.count, what, how);
+    } else {
+      b.h.note("%s: crossing at %lld, count %d: %s%s, all-clear %lld clocks away", test,
+               static_cast<long long>(c.clock), c.count, what, how,
+               static_cast<long long>(c.margin));
+    }
+    b.h.check(c.margin >= watch.slack(),
+              "%s: model undecided at the crossing of %lld, an all-clear %lld clocks away", test,
+              static_cast<long long>(c.clock), static_cast<long long>(c.margin));
+  }
+
+  // Each retrain the model asked for, and no other
+  std::vector<int64_t> asked;
+  for (const auto& c : watch.crossings) {
+    if (c.outcome == tlm::Escalation::kRetrain && c.clock <= judged_to) asked.push_back(c.clock);
+  }
+  std::vector<int64_t> requested;
+  for (int64_t rise : watch.requests) {
+    if (rise <= judged_to) requested.push_back(rise);
+  }
+  for (size_t n = 0; n < std::max(asked.size(), requested.size()); ++n) {
+    if (n >= requested.size()) {
+      b.h.check(judged_to - asked[n] <= kRetrainBound,
+                "%s: model retrain %zu of the crossing at %lld never requested", test, n + 1,
+                static_cast<long long>(asked[n]));
+      continue;
+    }
+    if (n >= asked.size()) {
+      b.h.fail("%s: retrain request %zu at %lld, which the model did not ask for", test, n + 1,
+               static_cast<long long>(requested[n]));
+      continue;
+    }
+    int64_t delay = requested[n] - asked[n];
+    b.h.check(delay >= -16 && delay <= kRetrainBound,
+              "%s: retrain request %zu at %lld, %lld clocks from the model's crossing", test, n + 1,
+              static_cast<long long>(requested[n]), static_cast<long long>(delay));
+  }
+
+  // Escalation after exactly RETRAIN_LIMIT retrains, its interrupt, and the
+  // other lanes served while it holds
+  int before = 0;
+  for (int64_t grant : watch.grants) before += (watch.stop < 0 || grant < watch.stop) ? 1 : 0;
+  b.h.note("%s: model stop at %lld after %d retrains, lifted at %lld, irq at %lld, IRQ_STATUS "
+           "0x%03x, retrain state %d",
+           test, static_cast<long long>(watch.stop), before, static_cast<long long>(watch.lifted),
+           static_cast<long long>(watch.irq_rise), irq, state);
+  if (b.h.check(watch.stop >= 0, "%s: the model never stopped escalation", test)) {
+    b.h.check(before == kLimit, "%s: %d retrains before escalation stopped, RETRAIN_LIMIT %d", test,
+              before, kLimit);
+    b.h.check(watch.irq_rise >= watch.stop - 16 && watch.irq_rise <= watch.stop + 64,
+              "%s: irq rose at %lld, escalation stopped at %lld", test,
+              static_cast<long long>(watch.irq_rise), static_cast<long long>(watch.stop));
+    b.h.check(irq & PK_IRQ_ESCALATION, "%s: IRQ_STATUS 0x%03x without ESCALATION", test, irq);
+    const int64_t held = (watch.lifted >= 0 ? watch.lifted : judged_to) - watch.stop;
+    b.h.note("%s: stop held %lld clocks in the model, %llu reads of the other lanes checked in it",
+             test, static_cast<long long>(held),
+             static_cast<unsigned long long>(compared - compared_at_stop));
+    if (!parted) {
+      b.h.check(held >= kSoak || watch.lifted >= 0, "%s: run ended %lld clocks after the stop",
+                test, static_cast<long long>(held));
+      b.h.check(compared - compared_at_stop >= static_cast<uint64_t>(held / 50) &&
+                    compared > compared_at_stop,
+                "%s: %llu reads of the other lanes checked in %lld clocks of the stop", test,
+                static_cast<unsigned long long>(compared - compared_at_stop),
+                static_cast<long long>(held));
+    }
+  } else {
+    b.h.check(watch.irq_rise < 0, "%s: irq rose at %lld with escalation running in the model", test,
+              static_cast<long long>(watch.irq_rise));
+  }
+  int want_state = watch.stable_state(judged_to - 32, judged_to);
+  b.h.check(want_state < 0 || state == want_state, "%s: retrain state %d at the end, model %d",
+            test, state, want_state);
+
+  int sampled = 0;
+  for (const auto& sample : samples) {
+    int want = watch.stable_state(sample.first - 32, sample.first + 32);
+    if (want < 0 || sample.first + 32 > judged_to) continue;
+    ++sampled;
+    b.h.check(sample.second == want, "%s: retrain state %d at %lld, model %d", test, sample.second,
+              static_cast<long long>(sample.first), want);
+  }
+  b.h.note("%s: %d retrain state samples against the model, %llu reads of the other lanes checked",
+           test, sampled, static_cast<unsigned long long>(compared));
+
+  // --------------------------------------------------------------------------
+  // Errors off, link drained, exact counters against the reference
+  // --------------------------------------------------------------------------
+  b.h.channel().set_pair_errors(lane, 0.0, code.illegal_first(), code.illegal_second());
+  b.h.run(64);
+  if (watch.grants.size() > watch.dones.size()) {
+    bool done = b.h.run_until([&] { return watch.dones.size() == watch.grants.size(); }, 60000);
+    b.h.check(done, "%s: last retrain not finished", test);
+    b.h.read_latency();
+  }
+  ctrl.config().traffic = false;
+  ctrl.drain();
+  check_exact(b, test);
+  uint64_t replaced = b.h.channel().pairs_replaced(lane);
+  b.h.check(replaced == b.ref.exact().illegal_count(lane),
+            "%s: channel replaced %llu pairs on lane %d, reference counted %u", test,
+            static_cast<unsigned long long>(replaced), lane, b.ref.exact().illegal_count(lane));
+  b.h.check(b.watch.stray_acks.empty(), "%s: %zu stray acknowledges", test,
+            b.watch.stray_acks.size());
+  report_traffic(b, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+int test_escalation_long_retrain_log0(const TestArgs& args) {
+  return run_escalation_long_retrain(args, 0, "escalation_long_retrain_log0");
+}
+
+int test_escalation_long_retrain_log9(const TestArgs& args) {
+  return run_escalation_long_retrain(args, 9, "escalation_long_retrain_log9");
+}
+
+// ============================================================================
 // escalation
 // ============================================================================
 // A lane that keeps failing after every retrain. The window is longer than a
@@ -3819,6 +4220,8 @@ const std::vector<TestInfo>& upd_tests() {
       {"alarm_in_denial", test_alarm_in_denial, false},
       {"retrain_window_clear", test_retrain_window_clear, false},
       {"dead_lane_alarm", test_dead_lane_alarm, false},
+      {"escalation_long_retrain_log0", test_escalation_long_retrain_log0, false},
+      {"escalation_long_retrain_log9", test_escalation_long_retrain_log9, false},
       {"escalation", test_escalation, false},
       {"rollback_once", test_rollback_once, false},
       {"retrain_refresh", test_retrain_refresh, false},

@@ -15,6 +15,8 @@ DV_TESTS_UPD := \
   alarm_in_denial.1 \
   retrain_window_clear.1 \
   dead_lane_alarm.1 \
+  escalation_long_retrain_log0.1 \
+  escalation_long_retrain_log9.1 \
   escalation.1 \
   retrain_refresh.1 \
   retrain_drain.1 \
