@@ -14,7 +14,9 @@
 # cmd_in_init_step the sequencer's drain after an abandoned step.
 # monitor_ends adds no point of its own. It is kept so that the monitor's
 # saturated bucket and a clear among events are reached by two runs,
-# monitor_saturate and monitor_ends.
+# monitor_saturate and monitor_ends. The two escalation_long_retrain runs
+# are left out. Each takes about 70 s on the instrumented model, and merged
+# with this list they reach no line, branch or cover point that it misses.
 COV_TESTS := \
   train_all_dead.1 \
   reg_access.1 \
