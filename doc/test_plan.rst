@@ -333,6 +333,13 @@ escalation             1      RETRAIN_LIMIT 2, BUCKET_LOG2 11, a lane that      
                               no request. With the errors stopped, state 0
                               within one window after the alarm clears, and
                               a new crossing gets a retrain.
+escalation_idle_link   1      RETRAIN_LIMIT 1, BUCKET_LOG2 4. A crossing and    Escalation
+                              its retrain, which outlasts many windows, then
+                              eight windows with no controller burst. The
+                              first reads after them cross again and stop
+                              escalation, with no second retrain, and with
+                              the errors stopped state 0 returns within four
+                              windows.
 retrain_refresh        1      Retrains under traffic at tREFI 1024, 613 and     Finding 7,
                               397. The controller's first command after the     S1, C7
                               request falls is a queued RD or WR at that

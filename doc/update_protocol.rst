@@ -249,8 +249,8 @@ specification, section 5.4. A stop raises ``upd_evt`` bit 3. The controller
 clears both in the clock after ``mon_all_clear`` is high outside the RUN
 state, which holds from the clock after a retrain or eye-scan grant to the
 clock of ``seq_retrain_done``. The monitor's all-clear can still be high in
-that last clock, since its quiet count restarts only in the next one, and it
-may have risen during a run that outlasts a monitor window.
+that last clock, because the restart of its quiet count shows only in the
+next one, and it may have risen during a run that outlasts a monitor window.
 ``upd_retrain_state`` reports the state as listed in the table below.
 
 =====  ================================================

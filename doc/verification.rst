@@ -845,7 +845,9 @@ pk_seq_ref.cover            Cover         Pass      50
 ==========================  ============  ========  ========
 
 The first 18 runs pass in 69 seconds, with a load average of about 3 on the
-machine. The two REF runs were timed with a load average of about 40, and
+machine. With the two retrain count assertions added, ``pk_upd_ctl.prove``
+took 29 seconds and ``pk_upd_ctl.progress`` 48 seconds, at a load average
+of about 12, and all 20 runs passed. The two REF runs were timed with a load average of about 40, and
 the proof took 9 seconds of processor time when run alone. The times vary
 with the load, the gate line proof from 10 to over
 170 seconds. The store run spends about 25 seconds reading the full-size
@@ -1280,7 +1282,11 @@ build. Each side's elaboration is read once, and every parameter set is
 flattened from it. The two sides of a set share every input in a miter,
 and a check module holds the reset of both low in the first clock and
 asserts their outputs equal in every later clock. Registers without a reset
-start free on each side.
+start free on each side. A row given as ``proof:MODULE:INPUT,...`` also has
+the named inputs held low while the reset is asserted and in the first clock
+after it. That is sound only for an input that the slice drives from a
+register reset low, which cannot rise in its first clock out of reset, and
+section 7.2 names the register for each such row.
 
 The miter has one clock, so the proof model is written as AIGER with every
 register a latch of that clock, and a register on another clock or edge
@@ -1339,6 +1345,39 @@ which the unchanged RTL passes, and fails when training has not completed
 100,000 clocks later. On row m30 the pattern engine writes 0 to mode
 register 0 in place of the aggressor seed, which the DRAM model flags in the
 first training step of any test.
+
+Rows m33 to m36 were drawn with ``draw.sh 4`` on the lines of the monitor's
+wait for traffic and of the controller's clear condition, and row m06 left
+the table with its line, which now reads ``count_clear``. The results of the
+rows on the two changed files are listed in the table below, each from one
+run of ``apply.sh`` or ``prove.sh`` on a loaded machine.
+
+=====  ============================  ====================================  ========
+Row    Fault                         Verdict                               Time
+=====  ============================  ====================================  ========
+m33    Wait cleared in every clock   killed by ``escalation_idle_link.1``  69 s
+       outside a restart             (``a_all_clear_late``)
+m34    ``ill_valid_s1`` not reset    no verdict, proof undecided after     3,600 s
+                                     3,600 s
+m35    Wait never ends               killed by ``escalation_idle_link.1``  75 s
+                                     (``a_all_clear_late``)
+m36    Wait never starts             killed by ``escalation_idle_link.1``  227 s
+                                     (``a_all_clear_early``)
+m18    (unchanged row)               killed by ``monitor_exact.1``         52 s
+m25    (unchanged row)               killed by ``escalation.1``            57 s
+m28    (unchanged row)               proved equivalent                     93 s
+m31    (unchanged row)               proved equivalent                     83 s
+=====  ============================  ====================================  ========
+
+Row m34 is equivalent in the slice. ``ill_valid_s1`` only sets ``heard_q``,
+which is cleared in every clock with ``seq_init_complete`` low, and the
+sequencer's register that drives it is reset low and cannot rise in the
+first clock out of reset. In the monitor alone the outputs part when that
+input is high in the first clock after reset, so the row is proved with it
+held low (``proof:pk_mon:seq_init_complete``). ABC's signal correspondence
+leaves 5,839 of the 13,560 latches of that miter, and PDR had not passed
+frame 18 when the time-out ended it, with the input held low or free. The
+row therefore ends ``make mutants`` without a verdict.
 
 A mutated model is compiled at -O0, because the build of a row costs more
 than the short tests that now kill most rows. Before the rows start, the
