@@ -53,8 +53,6 @@ module pk_mon (
   localparam integer BUCKET_W = 16;
   localparam integer SUM_W = BUCKET_W + $clog2(BUCKETS);
   localparam integer TICK_W = 15;
-  localparam integer QUIET_W = $clog2(BUCKETS) + 1;
-  localparam [QUIET_W-1:0] QUIET_DONE = BUCKETS[QUIET_W-1:0];
 
   // Slice events per clock: every lane's count and one per group failure,
   // summed over three partial sums of six lanes.
@@ -67,7 +65,6 @@ module pk_mon (
   // Input register
   // ==========================================================================
   reg [RXL*CNT_W-1:0] ill_s1;
-  reg                 ill_valid_s1;
   reg [      GRP-1:0] crc_rd_s1;
   reg [      GRP-1:0] crc_wr_s1;
   reg [      RXL-1:0] dead_s1;
@@ -75,19 +72,17 @@ module pk_mon (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ill_s1       <= {RXL * CNT_W{1'b0}};
-      ill_valid_s1 <= 1'b0;
-      crc_rd_s1    <= {GRP{1'b0}};
-      crc_wr_s1    <= {GRP{1'b0}};
-      dead_s1      <= {RXL{1'b0}};
-      clear_s1     <= 1'b0;
+      ill_s1    <= {RXL * CNT_W{1'b0}};
+      crc_rd_s1 <= {GRP{1'b0}};
+      crc_wr_s1 <= {GRP{1'b0}};
+      dead_s1   <= {RXL{1'b0}};
+      clear_s1  <= 1'b0;
     end else begin
-      ill_s1       <= cod_ill_valid ? cod_ill_cnt : {RXL * CNT_W{1'b0}};
-      ill_valid_s1 <= cod_ill_valid;
-      crc_rd_s1    <= (cod_crc_valid && !cod_crc_write) ? cod_crc_fail : {GRP{1'b0}};
-      crc_wr_s1    <= (cod_crc_valid && cod_crc_write) ? cod_crc_fail : {GRP{1'b0}};
-      dead_s1      <= seq_lane_dead;
-      clear_s1     <= reg_mon_clear;
+      ill_s1    <= cod_ill_valid ? cod_ill_cnt : {RXL * CNT_W{1'b0}};
+      crc_rd_s1 <= (cod_crc_valid && !cod_crc_write) ? cod_crc_fail : {GRP{1'b0}};
+      crc_wr_s1 <= (cod_crc_valid && cod_crc_write) ? cod_crc_fail : {GRP{1'b0}};
+      dead_s1   <= seq_lane_dead;
+      clear_s1  <= reg_mon_clear;
     end
   end
 
@@ -331,40 +326,22 @@ module pk_mon (
   // ==========================================================================
   // Retrain request and all-clear
   // ==========================================================================
+  pk_mon_quiet #(
+      .BUCKETS(BUCKETS)
+  ) u_quiet (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_init_complete(seq_init_complete),
+      .seq_retrain_done (seq_retrain_done),
+      .cod_ill_valid    (cod_ill_valid),
+      .alarm            (|alarm_next),
+      .boundary         (boundary_q),
+      .all_clear        (mon_all_clear)
+  );
+
   // The request drops in the clock that a retrain completes and with a lane
   // that is marked dead, so the update controller never takes a stale alarm
   // for a new one.
-  //
-  // The quiet count restarts with the windows and stays at zero until the
-  // first controller burst is reported after them. The monitor sees no
-  // traffic during a retrain or before the controller's first burst, so a
-  // count run over those clocks would clear escalation on no evidence.
-  reg                heard_q;
-  reg  [QUIET_W-1:0] quiet_q;
-
-  wire               quiet_restart = win_clear || !heard_q || (|alarm_next);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      heard_q <= 1'b0;
-    end else if (win_clear) begin
-      heard_q <= 1'b0;
-    end else if (ill_valid_s1) begin
-      heard_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiet_q <= {QUIET_W{1'b0}};
-    end else if (quiet_restart) begin
-      quiet_q <= {QUIET_W{1'b0}};
-    end else if (boundary_q && (quiet_q != QUIET_DONE)) begin
-      quiet_q <= quiet_q + 1'b1;
-    end
-  end
-
   assign mon_retrain_req = |(mon_alarm &{1'b1, ~seq_lane_dead}) && !seq_retrain_done;
-  assign mon_all_clear   = (quiet_q == QUIET_DONE);
 
 endmodule

@@ -51,6 +51,7 @@ pk_eye.v
 // Error monitor
 pk_mon.v
 pk_mon_cnt.v
+pk_mon_quiet.v
 pk_mon_win.v
 
 // Drift tracker
