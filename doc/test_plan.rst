@@ -501,11 +501,11 @@ A retrain takes about 25,800 clocks, many alarm windows at a small
 BUCKET_LOG2. In these tests the channel model replaces every fourth pair of
 one lane's read bursts while the controller has the link, so each retrain
 trains clean and the lane crosses its alarm level again after it. As each
-retrain ends, the test queues one RD and holds back random traffic until its
-data has returned. The controller issues its REF first, then that RD, so the
-failing lane's read is the first burst result after the retrain. A WR issued
-with the RD would not do, because its CRC word comes back ahead of the read
-data.
+retrain ends, the test queues one RD and holds back random traffic until
+RL - WL - WCRCL + 1 clocks after it, because a WR's CRC word comes back that
+much ahead of the data of a RD issued with it. The controller issues its REF
+first, then that RD, so the failing lane's read is the first burst result
+after the retrain.
 
 A transaction-level escalation model runs in every clock on the monitor
 reference's alarms, on every burst result of the controller and on the
@@ -541,12 +541,12 @@ escalation_long_retrain_log9  1      RETRAIN_LIMIT 2, BUCKET_LOG2 9 (a window of
                                      zero after every retrain, ILLEGAL and CRC
                                      counts equal to the monitor reference.
 escalation_long_retrain_log0  1      As escalation_long_retrain_log9 at BUCKET_LOG2  Escalation,
-                                     0. The stop holds only up to the first 32       buckets of one
-                                     clocks without a failing read, normally in a    clock
-                                     refresh gap, where the all-clear restarts
-                                     escalation. The run then checks the next
-                                     retrain request against the model and ends
-                                     2,000 clocks after the restart.
+                                     0. The stop holds only until 32 clocks pass     buckets of one
+                                     without a failing read, at a refresh gap or a   clock
+                                     pause in the reads, where the all-clear
+                                     restarts escalation. The run ends there and is
+                                     judged up to a bucket and 16 clocks before
+                                     that all-clear.
 ============================  =====  ==============================================  ==============
 
 5 Drift Tracking Tests

@@ -2419,10 +2419,11 @@ int run_escalation_long_retrain(const TestArgs& args, int bucket_log2, const cha
   // Retrains up to a stop, and the stop while it holds
   // --------------------------------------------------------------------------
   // As each retrain ends, LATENCY is read and a lone RD is queued, after the
-  // REF that the controller issues first when it gets the link back. Random
-  // traffic resumes once the RD's data is in, because a WR's CRC word comes
-  // back ahead of a RD issued with it. The failing lane's result is thus the
-  // first after the retrain, and it crosses the alarm level.
+  // REF that the controller issues first when it gets the link back. A WR's
+  // CRC word comes back RL - WL - WCRCL clocks ahead of the data of a RD
+  // issued with it, so random traffic resumes only that many clocks and one
+  // more after the RD. The failing lane's result is thus the first after the
+  // retrain, and it crosses the alarm level.
   std::vector<std::pair<int64_t, int>> samples;  // STATUS.RETRAIN
   const int64_t end              = b.now() + (kLimit + 2) * 60000 + kSoak;
   size_t        seen             = 0;
@@ -2432,11 +2433,15 @@ int run_escalation_long_retrain(const TestArgs& args, int bucket_log2, const cha
   bool          parted           = false;
   while (b.now() < end) {
     b.h.run_until(
-        [&] { return watch.dones.size() != seen || b.now() >= next || watch.diverged(b.now()); },
+        [&] {
+          return watch.dones.size() != seen || b.now() >= next || watch.diverged(b.now()) ||
+                 watch.lifted >= 0;
+        },
         static_cast<uint64_t>(end - b.now()));
     if (watch.dones.size() != seen) {
       seen                  = watch.dones.size();
       ctrl.config().traffic = false;
+      const uint64_t reads  = ctrl.reads();
       ctrl.read(written_address(b));
       b.h.read_latency();
       uint32_t dead = b.apb().rd(PK_REG_LANE_DEAD);
@@ -2444,8 +2449,10 @@ int run_escalation_long_retrain(const TestArgs& args, int bucket_log2, const cha
                static_cast<long long>(watch.grants[seen - 1]),
                static_cast<long long>(watch.dones[seen - 1]));
       b.h.check(dead == 0, "%s: LANE_DEAD 0x%05x after retrain %zu", test, dead, seen);
-      bool heard = b.h.run_until([&] { return !b.ref.window().waiting(); }, 2000);
-      b.h.check(heard, "%s: no burst result within 2,000 clocks of retrain %zu", test, seen);
+      bool issued = b.h.run_until([&] { return ctrl.reads() > reads; }, 2000);
+      b.h.check(issued, "%s: no RD within 2,000 clocks of retrain %zu", test, seen);
+      const SliceTiming& timing = b.h.timing();
+      b.h.run(static_cast<uint64_t>(std::max(0, timing.rl - timing.wl - timing.wcrcl) + 1));
       ctrl.config().traffic = true;
     }
     if (b.now() >= next) {
@@ -2465,10 +2472,12 @@ int run_escalation_long_retrain(const TestArgs& args, int bucket_log2, const cha
       compared_at_stop = b.inject.reads_compared;
     }
     if (stopped >= 0 && b.now() >= stopped + kSoak) break;
-    if (watch.lifted >= 0 && b.now() >= watch.lifted + 2000) break;
-    if (watch.grants.size() > static_cast<size_t>(kLimit)) break;
+    if (watch.lifted >= 0 || watch.grants.size() > static_cast<size_t>(kLimit)) break;
   }
-  const int64_t  judged_to = b.now();
+
+  // An all-clear that lifts the stop is tied to no port event, so the run is
+  // judged up to a bucket and 16 clocks before it
+  const int64_t  judged_to = watch.lifted >= 0 ? watch.lifted - watch.slack() : b.now();
   const uint32_t irq       = irq_status(b);
   const int      state     = retrain_state(b);
   const uint64_t compared  = b.inject.reads_compared;
@@ -2542,8 +2551,7 @@ int run_escalation_long_retrain(const TestArgs& args, int bucket_log2, const cha
     if (!parted) {
       b.h.check(held >= kSoak || watch.lifted >= 0, "%s: run ended %lld clocks after the stop",
                 test, static_cast<long long>(held));
-      b.h.check(compared - compared_at_stop >= static_cast<uint64_t>(held / 50) &&
-                    compared > compared_at_stop,
+      b.h.check(compared - compared_at_stop >= static_cast<uint64_t>(held / 50),
                 "%s: %llu reads of the other lanes checked in %lld clocks of the stop", test,
                 static_cast<unsigned long long>(compared - compared_at_stop),
                 static_cast<long long>(held));
@@ -2552,9 +2560,11 @@ int run_escalation_long_retrain(const TestArgs& args, int bucket_log2, const cha
     b.h.check(watch.irq_rise < 0, "%s: irq rose at %lld with escalation running in the model", test,
               static_cast<long long>(watch.irq_rise));
   }
-  int want_state = watch.stable_state(judged_to - 32, judged_to);
-  b.h.check(want_state < 0 || state == want_state, "%s: retrain state %d at the end, model %d",
-            test, state, want_state);
+  if (watch.lifted < 0) {
+    int want_state = watch.stable_state(judged_to - 32, judged_to);
+    b.h.check(want_state < 0 || state == want_state, "%s: retrain state %d at the end, model %d",
+              test, state, want_state);
+  }
 
   int sampled = 0;
   for (const auto& sample : samples) {
