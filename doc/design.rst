@@ -290,8 +290,8 @@ Buckets end every 2^BUCKET_LOG2 clocks on a free-running count from reset.
 seq_retrain_done in clock d clears every window, the slice adder and every
 alarm, and mon_retrain_req is low from clock d on.
 
-The quiet count of the interface specification, section 5.5, is ``quiet_q``,
-and ``mon_all_clear`` is high while it is 16. An alarm restarts it through
+The quiet count of the interface specification, section 5.5, is ``quiet_q``
+in ``pk_mon_quiet``, and ``mon_all_clear`` is high while it is 16. An alarm restarts it through
 ``alarm_next``, the input of ``mon_alarm``, one clock before the alarm shows.
 The wait for traffic is ``heard_q``, which is cleared with the windows and
 restarts the count while it is low. A report from the codec in clock c sets

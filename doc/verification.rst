@@ -1387,8 +1387,8 @@ Row    Fault                         Verdict                               Time
 =====  ============================  ====================================  ========
 m33    Wait cleared in every clock   killed by ``escalation_idle_link.1``  69 s
        outside a restart             (``a_all_clear_late``)
-m34    ``ill_valid_s1`` not reset    no verdict, proof undecided after     3,600 s
-                                     3,600 s
+m34    ``ill_valid_s1`` not reset    proved equivalent with                under 100 s
+                                     ``seq_init_complete`` held low
 m35    Wait never ends               killed by ``escalation_idle_link.1``  75 s
                                      (``a_all_clear_late``)
 m36    Wait never starts             killed by ``escalation_idle_link.1``  227 s
@@ -1401,13 +1401,16 @@ m31    (unchanged row)               proved equivalent                     83 s
 
 Row m34 is equivalent in the slice. ``ill_valid_s1`` only sets ``heard_q``,
 which is cleared in every clock with ``seq_init_complete`` low, and the
-sequencer's register that drives it is reset low and cannot rise in the
-first clock out of reset. In the monitor alone the outputs part when that
+sequencer's register that drives that input is reset low and cannot rise in
+the first clock out of reset. In a module alone the outputs part when the
 input is high in the first clock after reset, so the row is proved with it
-held low (``proof:pk_mon:seq_init_complete``). ABC's signal correspondence
-leaves 5,839 of the 13,560 latches of that miter, and PDR had not passed
-frame 18 when the time-out ended it, with the input held low or free. The
-row therefore ends ``make mutants`` without a verdict.
+held low (``proof:pk_mon_quiet:seq_init_complete``). The proof of the whole
+monitor did not pass frame 18 of PDR within 3,600 s, because signal
+correspondence leaves most of the window registers of the two sides apart.
+The quiet count and its wait were therefore placed in a module of their own
+(``pk_mon_quiet``), with the same logic, and the proof of that module ends in
+under 100 s. Rows m33, m35 and m36 followed their lines into it. The same
+proof of m35 finds the outputs parting, as its fault requires.
 
 A mutated model is compiled at -O0, because the build of a row costs more
 than the short tests that now kill most rows. Before the rows start, the
