@@ -53,6 +53,8 @@ module pk_mon (
   localparam integer BUCKET_W = 16;
   localparam integer SUM_W = BUCKET_W + $clog2(BUCKETS);
   localparam integer TICK_W = 15;
+  localparam integer QUIET_W = $clog2(BUCKETS) + 1;
+  localparam [QUIET_W-1:0] QUIET_DONE = BUCKETS[QUIET_W-1:0];
 
   // Slice events per clock: every lane's count and one per group failure,
   // summed over three partial sums of six lanes.
@@ -326,6 +328,8 @@ module pk_mon (
   // ==========================================================================
   // Retrain request and all-clear
   // ==========================================================================
+  wire [QUIET_W-1:0] quiet_q;
+
   pk_mon_quiet #(
       .BUCKETS(BUCKETS)
   ) u_quiet (
@@ -336,12 +340,13 @@ module pk_mon (
       .cod_ill_valid    (cod_ill_valid),
       .alarm            (|alarm_next),
       .boundary         (boundary_q),
-      .all_clear        (mon_all_clear)
+      .quiet_q          (quiet_q)
   );
 
   // The request drops in the clock that a retrain completes and with a lane
   // that is marked dead, so the update controller never takes a stale alarm
   // for a new one.
   assign mon_retrain_req = |(mon_alarm &{1'b1, ~seq_lane_dead}) && !seq_retrain_done;
+  assign mon_all_clear   = (quiet_q == QUIET_DONE);
 
 endmodule

@@ -5,14 +5,14 @@
 module pk_mon_quiet #(
     parameter integer BUCKETS = 16
 ) (
-    input  wire clk,
-    input  wire rst_n,
-    input  wire seq_init_complete,
-    input  wire seq_retrain_done,
-    input  wire cod_ill_valid,
-    input  wire alarm,
-    input  wire boundary,
-    output wire all_clear
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     seq_init_complete,
+    input  wire                     seq_retrain_done,
+    input  wire                     cod_ill_valid,
+    input  wire                     alarm,
+    input  wire                     boundary,
+    output reg  [$clog2(BUCKETS):0] quiet_q
 );
 
   localparam integer QUIET_W = $clog2(BUCKETS) + 1;
@@ -52,9 +52,7 @@ module pk_mon_quiet #(
   // ==========================================================================
   // Bucket ends without an alarm
   // ==========================================================================
-  reg  [QUIET_W-1:0] quiet_q;
-
-  wire               quiet_restart = win_clear || !heard_q || alarm;
+  wire quiet_restart = win_clear || !heard_q || alarm;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,7 +63,5 @@ module pk_mon_quiet #(
       quiet_q <= quiet_q + 1'b1;
     end
   end
-
-  assign all_clear = (quiet_q == QUIET_DONE);
 
 endmodule
