@@ -1492,24 +1492,28 @@ of MUTANT_FIRST do.
 The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
 .ci/run``), and aims at 30 minutes on eight. The processor time of each
 target is listed in the table below. The first column is the CI run of the
-previous revision on six cores, the second the CI run of this revision on
-two (``taskset -c 0,1 bash .ci/run``), both from a clean clone with an empty
-HOME. The two-core run ended in 2,921 s with every target passed.
+previous revision on two cores (``taskset -c 0,1 bash .ci/run``), which ended
+in 2,921 s, and the second the CI run of this revision on six cores
+(``taskset -c 0-5``) with the other two busy, which ended in 1,471 s. Both
+passed every target and ran from a clean clone with an empty HOME. The
+two-core run was not repeated on this revision. Processor time rises when
+every core of the machine is in use, so the two columns are not measured
+alike.
 
 ==========================  ====================  ================================
-Target                      Previous revision     This revision, two cores
+Target                      Previous, two cores   This revision, six cores
 ==========================  ====================  ================================
-``make lint``               73 s                  95 s
+``make lint``               95 s                  87 s
 ``make elab``               4 s                   4 s
-``make test``               2,489 s               1,919 s
-``make coverage``           1,635 s               1,542 s
-``make mutants``            4,463 s               2,198 s
-``make formal``             79 s                  71 s
-All targets                 8,743 s               5,829 s
+``make test``               1,919 s               2,547 s
+``make coverage``           1,542 s               2,113 s
+``make mutants``            2,198 s               3,323 s
+``make formal``             71 s                  121 s
+All targets                 5,829 s               8,195 s
 ==========================  ====================  ================================
 
-The mutant rows save the most. The proof of row m14 took about 2,000 s of
-processor time in the previous revision's CI run, and 223 s with signal
+The proof of row m14 took about 2,000 s of processor time in an earlier CI
+run, and 223 s with signal
 correspondence before PDR (``dv/mutants/prove.sh m14``, at a load of about
 20). The proof rows are listed in the table below, each measured by
 ``dv/mutants/prove.sh`` at a load of 15 to 23.
