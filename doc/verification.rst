@@ -1492,25 +1492,27 @@ of MUTANT_FIRST do.
 The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
 .ci/run``), and aims at 30 minutes on eight. The processor time of each
 target is listed in the table below. The first column is the CI run of the
-previous revision on two cores (``taskset -c 0,1 bash .ci/run``), which ended
-in 2,921 s, and the second the CI run of this revision on six cores
-(``taskset -c 0-5``) with the other two busy, which ended in 1,471 s. Both
-passed every target and ran from a clean clone with an empty HOME. The
-two-core run was not repeated on this revision. Processor time rises when
-every core of the machine is in use, so the two columns are not measured
-alike.
+previous revision on two cores, which ended in 2,921 s. The second is the CI
+run of this revision on six cores (``taskset -c 0-5``) with the other two
+busy, which ended in 1,471 s, and the third its run on two cores with the
+other six loaded (a load of 20 to 30), which ended in 5,551 s and so missed
+the limit. Every run passed every target and ran from a clean clone with an
+empty HOME. Processor time rises with the load on the rest of the machine,
+so the columns are not measured alike, and no two-core run of this revision
+on an idle machine was made.
 
-==========================  ====================  ================================
-Target                      Previous, two cores   This revision, six cores
-==========================  ====================  ================================
-``make lint``               95 s                  87 s
-``make elab``               4 s                   4 s
-``make test``               1,919 s               2,547 s
-``make coverage``           1,542 s               2,113 s
-``make mutants``            2,198 s               3,323 s
-``make formal``             71 s                  121 s
-All targets                 5,829 s               8,195 s
-==========================  ====================  ================================
+==========================  ==================  ==================  ==================
+Target                      Previous, two       This revision,      This revision,
+                            cores               six cores           two cores, loaded
+==========================  ==================  ==================  ==================
+``make lint``               95 s                87 s                101 s
+``make elab``               4 s                 4 s                 6 s
+``make test``               1,919 s             2,547 s             3,190 s
+``make coverage``           1,542 s             2,113 s             3,746 s
+``make mutants``            2,198 s             3,323 s             3,473 s
+``make formal``             71 s                121 s               113 s
+All targets                 5,829 s             8,195 s             10,629 s
+==========================  ==================  ==================  ==================
 
 The proof of row m14 took about 2,000 s of processor time in an earlier CI
 run, and 223 s with signal
