@@ -170,7 +170,8 @@ bits, which are bits ``[480g+479:480g]`` of the burst. The register starts at
 the feedback is the register's top bit XOR the data bit, the register shifts
 left by one and, when the feedback is 1, is XORed with ``PK_CRC_POLY``. There
 is no reflection and no final inversion. The house CRC is 16 bits wide with
-polynomial 0x1021 and initial value 0xFFFF.
+polynomial 0x1021 and initial value 0xFFFF. The house hold pattern is
+0xA5C3A5C3A5C in bits [59:16].
 
 The DRAM returns the CRC on the group's EDC lane as a 60-bit EDC word. The CRC
 occupies bits ``[PK_CRC_W-1:0]`` and bits ``[59:PK_CRC_W]`` are the hold
@@ -265,7 +266,10 @@ Bit   Rule                                                        On violation
       EDC lanes                                                   framed as the
                                                                   read, write
                                                                   CRC counted as
-                                                                  failed
+                                                                  one failure in
+                                                                  each of
+                                                                  CRC_WR0 and
+                                                                  CRC_WR1
 4     ``dfi_phyupd_ack`` high only while ``dfi_phyupd_req`` is    Ignored
       high (section 5)
 ====  ==========================================================  ===============
@@ -273,8 +277,8 @@ Bit   Rule                                                        On violation
 Write data without a WR leaves an expected write CRC with no return. The
 slice discards every expected write CRC once the EDC lanes have been idle for 4
 clocks and sets PROTO bit 2 again, so the write CRC check recovers at the first
-pause in writes. A WR without write data returns a CRC that is counted as
-failed.
+pause in writes. A WR without write data returns a CRC that is counted as one
+failure in each of CRC_WR0 and CRC_WR1.
 
 4.5 Bus ownership
 -----------------
@@ -441,14 +445,24 @@ of 2^BUCKET_LOG2 clocks, and its count includes the bucket in progress.
 Buckets end on a free-running count of clocks from reset. A lane's window
 counts that lane's illegal pairs. The slice window counts the illegal pairs of
 every lane that is not dead and each CRC failure of a group that holds no dead
-lane, so a dead lane and its group feed no alarm. A lane alarm is raised while
-a lane window is at LANE_ALARM or more, and the slice alarm while the slice
-window is at SLICE_ALARM or more. The windows count, and alarms are
+lane. A lane alarm is raised while a lane window is at LANE_ALARM or more, and
+the slice alarm while the slice window is at SLICE_ALARM or more. A dead
+lane's window raises no alarm, and its ALARMS bit stays clear. The windows
+count, and alarms are
 evaluated, only while ``dfi_init_complete`` is high. The windowed counts and
 alarms of every lane and the slice are cleared when a retrain or eye scan
 completes, and the exact counters are kept. CTRL.MON_CLEAR clears every exact
 counter within 4 clocks of its write, so a read that starts sooner can return
 the value before the clear.
+
+A window adds a count to the bucket in progress in the clock in which it takes
+the count. For a burst returned with ``dfi_rddata_valid`` in clock *v*, the
+lane windows take its illegal pairs in clock *v* + 1, and the slice window
+takes its illegal pairs in clock *v* + 3 and its CRC failure in clock *v* + 6.
+A write CRC failure is taken as the CRC failure of a read whose
+``dfi_rddata_valid`` falls WL + WCRCL - RL clocks after that of a RD issued
+in the clock of the WR. A burst near the end of a bucket can so be counted in
+one bucket of its lane window and in the next bucket of the slice window.
 
 The all-clear condition of section 5.4 is kept by a quiet count of bucket
 ends. The quiet count is restarted in the clocks listed below.
@@ -879,7 +893,10 @@ Offset  Name            Type  Reset     Fields
 ----------------------
 
 Each RX lane *l* has a block of 16 registers at 0x100 + 0x40 *l*, listed in the
-table below. Write-phase fields read zero on the EDC lanes.
+table below. Offset 0x3C is outside the map. Write-phase fields read zero on
+the EDC lanes. LIVE, SHADOW, PREV and RESTORE reset to read phase 2,560,
+thresholds 88 and 40 and write phase 512. EDGE, OFFSET, LANE_STAT, ILLEGAL and
+WINDOW reset to zero.
 
 ======  ==========  ====  =========================================================
 Offset  Name        Type  Fields
@@ -896,7 +913,9 @@ Offset  Name        Type  Fields
 0x24    EDGE_THR    RW    Upper eye [6:0] low, [14:8] high; lower eye
                           [22:16] low, [30:24] high
 0x28    EDGE_TX     RW    Write eye [9:0] first passing, [25:16] last passing
-0x2C    OFFSET      RO    Slicer offset codes, [6:0] upper, [14:8] lower
+0x2C    OFFSET      RO    DAC code at which each slicer switches with the lane
+                          terminated and undriven, 64 for no offset. [6:0]
+                          upper, [14:8] lower
 0x30    LANE_STAT   RO    [0] pass, [1] dead, [7:4] failing step, [8] clamp,
                           [9] limit, [10] alarm
 0x34    ILLEGAL     RO    Exact illegal-pair count, saturating
@@ -909,18 +928,21 @@ Offset  Name        Type  Fields
 The result RAM reads at 0x8000 to 0x9FFC, one 32-bit word per 4 bytes. Word
 *w* holds four 8-bit saturating error counts. Count *k* (bits [8k+7:8k]) of
 word *w* belongs to phase index w / 32 and threshold code 4 (w mod 32) + k.
+Writes to the window are ignored without error.
 
 9.5 Interrupts
 --------------
 
-``irq`` is high while any bit of IRQ_STATUS is set with its IRQ_ENABLE bit.
+``irq`` follows IRQ_STATUS and IRQ_ENABLE one clock later. It is high in the
+clock after a clock in which any bit of IRQ_STATUS is set with its IRQ_ENABLE
+bit, and low in the clock after a clock in which none is.
 An event in the clock of a W1C write to its bit leaves the bit set. The causes
 are listed in the table below.
 
 ===  ============  ==============================================================
 Bit  Name          Cause
 ===  ============  ==============================================================
-0    TRAIN_DONE    Training or a retrain completed
+0    TRAIN_DONE    Training, a retrain or a restore completed
 1    DEAD_LANE     A lane was marked dead
 2    PROTO         A controller rule was broken (PROTO register)
 3    UPD_TIMEOUT   A PHY-update request had no grant within RESP_TIMEOUT
@@ -959,7 +981,9 @@ the EDGE registers read out after training along with RESTORE_RX, RESTORE_TX
 and RESTORE_GATE, and then sets RESTORE_START.
 
 A write to SHADOW_RX or SHADOW_TX sets a lane's shadow. UPDATE_REQ then asks
-for a tracking window that swaps it in. EYE_START asks for an eye-scan window
+for a tracking window that swaps it in. With TRACK.ENABLE set, a tracker step
+of a setting taken before the swap replaces an override of that setting, so
+software clears TRACK.ENABLE while an override must be kept. EYE_START asks for an eye-scan window
 (type 2), as section 9.7 describes.
 
 9.7 Eye scan
@@ -1065,7 +1089,9 @@ otherwise. A write to TIMING or REFRESH that would put a field of it outside
 its range is refused as a whole: the register keeps its old value and the
 access completes without error. A TIMING write is also refused when CMD_DELAY
 + WL is below 5, which would make tWRLAT negative. Every other field in the
-table reads back as written, and the slice acts on it as stated.
+table reads back as written, and the slice acts on it as stated. A read phase
+above 5,183 must not be written to SHADOW_RX or RESTORE_RX, because the slice
+does not handle it.
 
 =============  ==================  ===========  =================================
 Register       Field               Range        Effect of zero
@@ -1075,6 +1101,8 @@ TIMING         RL                  4 to 16      Write refused
 TIMING         WL                  1 to 8       Write refused
 TIMING         WCRCL               1 to 8       Write refused
 TIMING         SETTLE              0 to 15      No settle wait
+SHADOW_RX      Read phase          0 to 5,183   Read phase 0
+RESTORE_RX     Read phase          0 to 5,183   Read phase 0
 REFRESH        tREFI               1 to 65535   Write refused
 REFRESH        tRFC                1 to 65535   Write refused
 PHYUPD         RESP_TIMEOUT        all          Acts as 1
@@ -1144,8 +1172,8 @@ Alarm and tracking window in progress  Window finished first, then retrain
 ``pk_rst_n`` resets every register of the slice. While the slice is in reset,
 ``pready`` is low, ``dfi_init_complete``, ``dfi_phyupd_req``,
 ``dfi_rddata_valid``, ``dram_cmd_valid`` and ``afe_tx_en`` are low, and the
-AFE control outputs hold the reset settings of section 8 (read phase 2,560,
-thresholds 88 and 40, write phase 512, all terminations on). The slice accepts
+AFE control outputs hold the reset settings of the per-lane registers
+(section 9.3) and every termination is on. The slice accepts
 no DFI command before ``dfi_init_complete``, so a command in the first clock
 after reset is passed through and flagged (PROTO bit 0). An APB access must
 start its setup phase after reset ends. An access started during reset is not
