@@ -284,6 +284,17 @@ void Controller::step() {
     return;
   }
 
+  if (config_.stream != kOpNop) {
+    uint64_t index = stream_next_ % static_cast<uint64_t>(std::max(1, config_.stream_count));
+    uint32_t addr  = config_.stream_base + 64u * static_cast<uint32_t>(index);
+    if (!can_issue(config_.stream, addr, clock)) return;
+    Burst data = config_.stream == kOpWr ? random_burst() : Burst{};
+    issue(config_.stream, addr, &data, clock);
+    ++busy_clocks_;
+    ++stream_next_;
+    return;
+  }
+
   if (!config_.traffic) return;
   if (run_left_ == 0 && gap_left_ == 0) start_gap();
   if (gap_left_ > 0) {

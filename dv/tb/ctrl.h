@@ -46,6 +46,12 @@ struct CtrlConfig {
   bool   check_error_flag = true;
   int    hazard           = 40;  // clocks between a write and a read of one address
 
+  // One RD or WR in every clock the controller owns the bus, over
+  // stream_count addresses from stream_base, after any queued command
+  int      stream       = kOpNop;
+  uint32_t stream_base  = 0;
+  int      stream_count = 64;
+
   // Rule breaks inside a granted window
   bool ignore_ack = false;  // commands go on while the acknowledge is high
   int  ack_pulse  = 0;      // clocks of acknowledge before it drops early, 0 for never
@@ -184,6 +190,8 @@ class Controller {
   int  run_left_ = 0;
   int  gap_left_ = 0;
   bool run_read_ = true;
+
+  uint64_t stream_next_ = 0;  // index of the next stream address
 
   // Update handshake
   bool                      req_seen_       = false;
