@@ -253,6 +253,53 @@ update_cost            1      RL 8, tREFI 256, random traffic at 70%. 1,000     
                               request. Maximum and mean printed.
 update_cost_rl16       1      As update_cost at RL 16                           Target 3,
                                                                                 finding 2
+update_cost_max        1      CMD_DELAY 8, RL 16, WL 8, WCRCL 4, SETTLE 4,      Target 3
+                              GATE 21, TRACK.ENABLE clear, MIN_INTERVAL 16.
+                              The controller issues a RD in every clock in
+                              which it owns the bus, grants in the clock
+                              after it first sees the request, and drops its
+                              acknowledge and issues a RD in the first clock
+                              with the request low. 60 UPDATE_REQ, each with
+                              overrides on two lanes, written between
+                              refresh gaps. Every window granted and swapped
+                              in one clock, and its blocked traffic, from the
+                              last command before the grant to the first
+                              after it, at most 32 clocks. Every read checked
+                              against the settings and changes of its sample
+                              interval, no error counted, no interrupt.
+                              Maximum and mean printed.
+update_cost_max_write  1, 2   As update_cost_max with a WR in every clock in    Target 3
+                              which the controller owns the bus, at WCRCL 4
+                              (seed 1) and 8 (seed 2). No TX lane changes
+                              within SETTLE of a data word and no EDC lane
+                              within SETTLE of a CRC word, and every address
+                              reads back.
+update_cost_settle     1 to   As update_cost_max at H = 11, the largest that    Target 3
+                       3      TIMING accepts. SETTLE 15 and GATE RL + 5 with
+                              CMD_DELAY 4, RL 16, WL 1 (seed 1), CMD_DELAY 1,
+                              RL 16, WL 4 (seed 2) and CMD_DELAY 1, RL 4, WL 4
+                              (seed 3). The first command after every other
+                              window is a WR, judged as in
+                              update_cost_max_write.
+update_timeout_zero    1      RESP_TIMEOUT 0, controller never acknowledges.    Zero values
+                              Three requests each high for exactly 1 clock,
+                              withdrawn with UPD_TIMEOUT, live and shadow
+                              kept, each retry ACK_LATENCY + BACKOFF after the
+                              fall. Three more at RESP_TIMEOUT 1 with the same
+                              timing. A grant in the rise clock at
+                              RESP_TIMEOUT 0 is taken and swaps the overrides
+                              in.
+update_deadline_zero   1, 2   WIN_DEADLINE 0, ACK_LATENCY 0, acknowledge in     Zero values
+                              the rise clock. Seed 1 has a RD in every clock
+                              in which the controller owns the bus: each
+                              window ends without a swap, the request falls 2
+                              clocks after the grant, UPD_DEADLINE, live and
+                              shadow kept, retry 1 + BACKOFF after the fall,
+                              and with the reads stopped the retry swaps.
+                              Seed 2 has no traffic: AFE change 3 clocks and
+                              request fall H + 2 clocks after the grant, no
+                              UPD_DEADLINE. Three windows at 0 match three at
+                              WIN_DEADLINE 1 and ACK_LATENCY 1.
 update_timeout         1      Controller never acknowledges, RESP_TIMEOUT       Handshake,
                               200, BACKOFF 300. Three withdrawals after         timeout
                               exactly RESP_TIMEOUT clocks, retry ACK_LATENCY
@@ -487,6 +534,13 @@ ref_init_phase         1 to   A restore at tREFI 8, tRFC 4, ACK_LATENCY 4,      
                        8      with RESTORE_START delayed by the seed in
                               clocks, so the seeds give its commit every phase
 =====================  =====  ================================================  ==============
+
+The tests from update_cost_max to update_deadline_zero run a watch of their
+own in place of the port watch. It measures each window from the
+controller's last command before the grant to its first command after the
+acknowledge falls, and it judges every controller read and write against
+the AFE changes of its lanes in the SETTLE clocks up to its pin interval and
+in the interval after it.
 
 4.3 Minimal Build
 -----------------
