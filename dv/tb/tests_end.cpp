@@ -1,0 +1,463 @@
+// ============================================================================
+// tests_end.cpp : tracking into the ends of the setting ranges
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+#include "Vpk_slice.h"
+#include "ctrl.h"
+#include "harness.h"
+#include "pk_regs.h"
+#include "tests.h"
+#include "track.h"
+
+namespace pk {
+
+const std::vector<TestInfo>& end_tests();
+
+namespace {
+
+using namespace trk;
+
+constexpr double  kEndNoise   = 1.66;    // LSB at the slicers
+constexpr double  kEndOffset  = 35.5;    // slicer offset that puts a centre 3.5 codes from an end
+constexpr double  kCalmOffset = 10.0;    // largest offset of every other slicer
+constexpr double  kPhaseStart = 4.5;     // steps from the end to a phase centre at the start
+constexpr double  kPastEnd    = 1.0;     // steps or codes past the end before the run ends
+constexpr double  kOccupancy  = 0.5;
+constexpr int64_t kFlagTail   = 8192;    // clocks run after every centre is past its end
+constexpr int64_t kRunLimit   = 160000;
+
+const int kTopCode[kKinds] = {5183, 1023, 127, 127};
+
+// ============================================================================
+// Settings that run into an end
+// ============================================================================
+struct EndSetting {
+  int     kind;
+  int     lane;
+  bool    high;             // the end at the top of the range, else 0
+  int64_t flag_seen = -1;   // first sample with its LANE_LIMIT bit
+  int64_t reached   = -1;   // first sample with live at the end
+  int     live      = 0;
+
+  int end() const { return high ? kTopCode[kind] : 0; }
+};
+
+double raw_centre(Bench& b, int kind, int lane) {
+  Channel& ch = channel(b);
+  switch (kind) {
+    case kRead: return ch.read_phase_centre(lane, b.h.timing().rl, b.h.restored_gate());
+    case kWrite: return ch.write_phase_centre(lane);
+    case kUpper: return ch.upper_centre(lane);
+    default: return ch.lower_centre(lane);
+  }
+}
+
+// Distance of a centre beyond its end, negative while still inside
+double past_end(Bench& b, const EndSetting& end) {
+  double centre = raw_centre(b, end.kind, end.lane);
+  return end.high ? centre - end.end() : -centre;
+}
+
+int read_live(Bench& b, int kind, int lane) {
+  if (kind == kWrite) return static_cast<int>(PK_LN_TX_PHASE(apb(b).lane_rd(lane, PK_LN_LIVE_TX)));
+  uint32_t live = apb(b).lane_rd(lane, PK_LN_LIVE_RX);
+  if (kind == kRead) return static_cast<int>(PK_LN_RX_PHASE(live));
+  return static_cast<int>(kind == kUpper ? PK_LN_RX_UPPER(live) : PK_LN_RX_LOWER(live));
+}
+
+uint32_t lane_mask(const std::vector<EndSetting>& ends) {
+  uint32_t mask = 0;
+  for (const EndSetting& end : ends) mask |= 1u << end.lane;
+  return mask;
+}
+
+// ============================================================================
+// Channel set-up
+// ============================================================================
+// Every slicer not named keeps within kCalmOffset, so that no other lane
+// comes near an end of the DAC range and a stray limit flag shows.
+void calm_offsets(Bench& b, const std::vector<EndSetting>& ends) {
+  Channel&                               ch = channel(b);
+  std::uniform_real_distribution<double> offset(-kCalmOffset, kCalmOffset);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    double upper = offset(b.rng), lower = offset(b.rng);
+    for (const EndSetting& end : ends) {
+      if (end.lane != lane) continue;
+      if (end.kind == kUpper) upper = ch.upper_offset(lane);
+      if (end.kind == kLower) lower = ch.lower_offset(lane);
+    }
+    ch.set_offsets(lane, upper, lower);
+  }
+}
+
+// Slicer offsets of the reported case: upper eye centred 3.5 codes below 127
+// on one lane, lower eye 4.5 codes above 0 on another
+std::vector<EndSetting> threshold_ends(Bench& b) {
+  Channel&      ch    = channel(b);
+  constexpr int upper = 7, lower = 2;
+  ch.set_noise(kEndNoise);
+  ch.set_offsets(upper, -kEndOffset, ch.lower_offset(upper));
+  ch.set_offsets(lower, ch.upper_offset(lower), kEndOffset);
+  std::vector<EndSetting> ends = {{kUpper, upper, true}, {kLower, lower, false}};
+  calm_offsets(b, ends);
+  return ends;
+}
+
+// ----------------------------------------------------------------------------
+// Edges a training sweep measures
+// ----------------------------------------------------------------------------
+// A sweep point passes with no error in its bursts, which the published eye
+// at its contour stands for. The passing run stops at the end of the range.
+struct Run {
+  int first;
+  int last;
+};
+
+Run passing(double low, double high, int top) {
+  int first = static_cast<int>(std::ceil(low - 1e-9));
+  int last  = static_cast<int>(std::floor(high + 1e-9));
+  return {std::max(0, std::min(top, first)), std::max(0, std::min(top, last))};
+}
+
+void write_sweep_edges(Bench& b, int gate) {
+  Channel& ch = channel(b);
+  const int rl = b.h.timing().rl;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    const LaneEye& eye   = ch.rx_eye(lane);
+    double         phase = ch.read_phase_centre(lane, rl, gate);
+    Run read  = passing(phase + kPiSteps * (eye.left_ui - eye.centre_ui),
+                        phase + kPiSteps * (eye.right_ui - eye.centre_ui), kTopCode[kRead]);
+    Run upper = passing(eye.upper_low, eye.upper_high, kTopCode[kUpper]);
+    Run lower = passing(eye.lower_low, eye.lower_high, kTopCode[kLower]);
+    apb(b).lane_wr(lane, PK_LN_EDGE_RX, PK_LN_EDGE_RX_V(read.first, read.last));
+    apb(b).lane_wr(lane, PK_LN_EDGE_THR,
+                   PK_LN_EDGE_THR_V(upper.first, upper.last, lower.first, lower.last));
+    if (lane >= kTxLanes) continue;
+
+    // A later sample instant is a smaller write phase
+    const LaneEye& tx    = ch.tx_eye(lane);
+    double         write = ch.write_phase_centre(lane);
+    Run run = passing(write - kPiSteps * (tx.right_ui - tx.centre_ui),
+                      write + kPiSteps * (tx.centre_ui - tx.left_ui), kTopCode[kWrite]);
+    apb(b).lane_wr(lane, PK_LN_EDGE_TX, PK_LN_EDGE_TX_V(run.first, run.last));
+  }
+}
+
+void restore_with_edges(Bench& b, int gate, const char* test) {
+  b.h.reset();
+  b.h.program_timing();
+  apb(b).wr(PK_REG_IRQ_ENABLE, kIrqAll);
+  write_sweep_edges(b, gate);
+  b.h.restore(b.h.analytic_restore(gate), gate);
+  b.h.check(apb(b).rd(PK_REG_TRACK) == 0x00402035u, "%s: TRACK 0x%08x after the restore", test,
+            apb(b).rd(PK_REG_TRACK));
+}
+
+// The edge register of every named setting must stop at its end, or the
+// run would not test a cut eye
+void check_cut_edges(Bench& b, const std::vector<EndSetting>& ends, const char* when,
+                     const char* test) {
+  for (const EndSetting& end : ends) {
+    uint32_t edges = 0;
+    if (end.kind == kRead) edges = apb(b).lane_rd(end.lane, PK_LN_EDGE_RX);
+    if (end.kind == kWrite) edges = apb(b).lane_rd(end.lane, PK_LN_EDGE_TX);
+    if (end.kind == kUpper) edges = apb(b).lane_rd(end.lane, PK_LN_EDGE_THR) & 0x7F7Fu;
+    if (end.kind == kLower) edges = apb(b).lane_rd(end.lane, PK_LN_EDGE_THR) >> 16;
+    bool     wide  = end.kind == kRead || end.kind == kWrite;
+    uint32_t field = wide ? 0x1FFFu : 0x7Fu;
+    int      first = static_cast<int>(edges & field);
+    int      last  = static_cast<int>((edges >> (wide ? 16 : 8)) & field);
+    b.h.note("%s: %s, lane %d %s live %d, centre %.2f, edges %d..%d", test, when, end.lane,
+             kKindName[end.kind], read_live(b, end.kind, end.lane),
+             raw_centre(b, end.kind, end.lane), first, last);
+    b.h.check((end.high ? last : first) == end.end(),
+              "%s: lane %d %s edges %d..%d do not reach the end at %d", test, end.lane,
+              kKindName[end.kind], first, last, end.end());
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Drift
+// ----------------------------------------------------------------------------
+// Every other lane drifts as in track_drift. A named setting drifts toward
+// its end without reversal, and the other parameters of its lane keep one
+// direction, thresholds toward the middle of the range.
+void drift_to_ends(Bench& b, const std::vector<EndSetting>& ends) {
+  Channel& ch      = channel(b);
+  uint32_t keep_rx = 0, keep_tx = 0;
+  for (const EndSetting& end : ends) {
+    if (end.kind == kWrite) keep_tx |= 1u << end.lane;
+    else keep_rx |= 1u << end.lane;
+  }
+  plan_drift(b, kRunLimit, keep_rx, keep_tx);
+
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    if (!((keep_rx >> lane) & 1u)) continue;
+    ch.set_drift_direction(DriftKind::RxTiming, lane, (b.rng() & 1) ? 1 : -1);
+    ch.set_drift_direction(DriftKind::Upper, lane, ch.upper_centre(lane) < 64.0 ? -1 : 1);
+    ch.set_drift_direction(DriftKind::Lower, lane, ch.lower_centre(lane) < 64.0 ? -1 : 1);
+    for (DriftKind kind : {DriftKind::RxTiming, DriftKind::Upper, DriftKind::Lower}) {
+      ch.reverse_drift_at(kind, lane, -1);
+    }
+  }
+  for (int lane = 0; lane < kTxLanes; ++lane) {
+    if (!((keep_tx >> lane) & 1u)) continue;
+    ch.set_drift_direction(DriftKind::TxTiming, lane, (b.rng() & 1) ? 1 : -1);
+    ch.reverse_drift_at(DriftKind::TxTiming, lane, -1);
+  }
+
+  // A read centre moves with the skew, a write centre against it, and a
+  // threshold centre against its slicer offset
+  for (const EndSetting& end : ends) {
+    int toward = end.high ? 1 : -1;
+    switch (end.kind) {
+      case kRead: ch.set_drift_direction(DriftKind::RxTiming, end.lane, toward); break;
+      case kWrite: ch.set_drift_direction(DriftKind::TxTiming, end.lane, -toward); break;
+      case kUpper: ch.set_drift_direction(DriftKind::Upper, end.lane, -toward); break;
+      default: ch.set_drift_direction(DriftKind::Lower, end.lane, -toward); break;
+    }
+  }
+}
+
+// ============================================================================
+// Tracking run
+// ============================================================================
+// Every setting of every lane against its centre clipped to the range
+void sample_clipped(Bench& b, Figures& f, const char* test) {
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    uint32_t rx   = apb(b).lane_rd(lane, PK_LN_LIVE_RX);
+    int      live[kKinds] = {static_cast<int>(PK_LN_RX_PHASE(rx)), 0,
+                             static_cast<int>(PK_LN_RX_UPPER(rx)),
+                             static_cast<int>(PK_LN_RX_LOWER(rx))};
+    if (lane < kTxLanes) {
+      live[kWrite] = static_cast<int>(PK_LN_TX_PHASE(apb(b).lane_rd(lane, PK_LN_LIVE_TX)));
+    }
+    for (int kind = 0; kind < kKinds; ++kind) {
+      if (kind == kWrite && lane >= kTxLanes) continue;
+      double centre = std::max(0.0, std::min(double(kTopCode[kind]), raw_centre(b, kind, lane)));
+      record(b, f, kind, lane, live[kind], centre, true, test);
+    }
+  }
+  ++f.samples;
+}
+
+struct EndResult {
+  Figures  figures;
+  int64_t  past_at     = -1;  // every centre a code or step past its end
+  int64_t  stray_at    = -1;
+  uint32_t stray_lanes = 0;
+};
+
+// Traffic at half the clocks, a sample every 1,000 clocks and after every
+// swap, until every named centre is past its end and kFlagTail clocks more
+EndResult run_to_ends(Bench& b, std::vector<EndSetting>& ends, const char* test) {
+  EndResult   r;
+  Controller& ctrl      = b.h.ctrl();
+  ctrl.config().occupancy = kOccupancy;
+  ctrl.config().traffic   = true;
+  b.h.set_watchdog(kRunLimit + 200000);
+  const int64_t start = b.now();
+  const uint32_t named = lane_mask(ends);
+
+  while (b.now() < start + kRunLimit) {
+    uint64_t swaps = b.h.update_swaps();
+    int64_t  next  = b.now() + kSampleEvery;
+    b.h.run_until([&] { return b.h.update_swaps() != swaps || b.now() >= next; },
+                  static_cast<uint64_t>(kSampleEvery));
+    sample_clipped(b, r.figures, test);
+
+    uint32_t flags = apb(b).rd(PK_REG_LANE_LIMIT);
+    for (EndSetting& end : ends) {
+      end.live = read_live(b, end.kind, end.lane);
+      if (end.flag_seen < 0 && ((flags >> end.lane) & 1u)) end.flag_seen = b.now();
+      if (end.reached < 0 && end.live == end.end()) end.reached = b.now();
+    }
+    if (r.stray_at < 0 && (flags & ~named)) {
+      r.stray_at    = b.now();
+      r.stray_lanes = flags & ~named;
+    }
+
+    bool past = true;
+    for (const EndSetting& end : ends) past &= past_end(b, end) >= kPastEnd;
+    if (past && r.past_at < 0) r.past_at = b.now();
+    if (r.past_at >= 0 && b.now() >= r.past_at + kFlagTail) break;
+  }
+  end_traffic(b);
+  return r;
+}
+
+// Tracking error, data, flags and interrupts of one run
+void judge_ends(Bench& b, const EndResult& r, const std::vector<EndSetting>& ends,
+                const Counts& before, const char* test) {
+  const Figures& f    = r.figures;
+  Controller&    ctrl = b.h.ctrl();
+  Counts         now  = b.counts();
+
+  for (const EndSetting& end : ends) {
+    b.h.note("%s: lane %d %s live %d, centre %.2f, end %d reached at %lld, limit flag from %lld",
+             test, end.lane, kKindName[end.kind], end.live, raw_centre(b, end.kind, end.lane),
+             end.end(), static_cast<long long>(end.reached),
+             static_cast<long long>(end.flag_seen));
+  }
+  for (int kind = 0; kind < kKinds; ++kind) {
+    b.h.note("%s: largest %s error %.2f (lane %d, clock %lld), %llu samples over %.0f", test,
+             kKindName[kind], f.worst[kind], f.worst_lane[kind],
+             static_cast<long long>(f.worst_clock[kind]),
+             static_cast<unsigned long long>(f.over[kind]), kTrackLimit);
+  }
+
+  uint64_t reads     = now.reads - before.reads;
+  uint64_t returned  = (now.checked - before.checked) + (now.unchecked - before.unchecked);
+  uint64_t writes    = now.writes - before.writes;
+  uint64_t stored    = now.dram_writes - before.dram_writes;
+  uint64_t swaps     = now.swaps - before.swaps;
+  uint64_t withdrawn = now.withdrawn - before.withdrawn;
+  double   occupancy =
+      double(now.busy - before.busy) / double(std::max<uint64_t>(1, now.owned - before.owned));
+  b.h.note("%s: %llu samples, %llu swaps, %llu withdrawn, %llu RD (%llu checked), %llu WR, "
+           "occupancy %.2f",
+           test, static_cast<unsigned long long>(f.samples),
+           static_cast<unsigned long long>(swaps), static_cast<unsigned long long>(withdrawn),
+           static_cast<unsigned long long>(reads),
+           static_cast<unsigned long long>(now.checked - before.checked),
+           static_cast<unsigned long long>(writes), occupancy);
+
+  // Requirement 2 against the clipped centres
+  b.h.check(r.past_at >= 0, "%s: the centres were not %.0f past their ends within %lld clocks",
+            test, kPastEnd, static_cast<long long>(kRunLimit));
+  b.h.check(f.over_total() == 0, "%s: %llu settings over %.0f from the clipped centre", test,
+            static_cast<unsigned long long>(f.over_total()), kTrackLimit);
+  b.h.check(swaps > 0, "%s: no tracking swap", test);
+
+  // No data lost or corrupted
+  b.h.check(reads == returned, "%s: %llu of %llu reads returned no data", test,
+            static_cast<unsigned long long>(reads - returned),
+            static_cast<unsigned long long>(reads));
+  b.h.check(writes == stored, "%s: %llu of %llu writes never reached the DRAM", test,
+            static_cast<unsigned long long>(writes - stored),
+            static_cast<unsigned long long>(writes));
+  b.h.check(now.checked - before.checked > reads / 2, "%s: only %llu of %llu reads checked", test,
+            static_cast<unsigned long long>(now.checked - before.checked),
+            static_cast<unsigned long long>(reads));
+  b.h.check(ctrl.mismatches() == 0, "%s: %llu reads differ from the written data", test,
+            static_cast<unsigned long long>(ctrl.mismatches()));
+  b.h.check(occupancy > 0.4 && occupancy < 0.6, "%s: occupancy %.2f, programmed %.2f", test,
+            occupancy, kOccupancy);
+
+  // Limit flags of the named lanes and no other
+  uint32_t limit = apb(b).rd(PK_REG_LANE_LIMIT);
+  for (const EndSetting& end : ends) {
+    uint32_t stat = apb(b).lane_rd(end.lane, PK_LN_LANE_STAT);
+    b.h.check(((limit >> end.lane) & 1u) && (stat & PK_LN_STAT_LIMIT),
+              "%s: lane %d %s at %d with its centre %.2f past the end, LANE_LIMIT 0x%05x, "
+              "LANE_STAT 0x%03x",
+              test, end.lane, kKindName[end.kind], end.live, past_end(b, end), limit, stat);
+  }
+  b.h.check(r.stray_at < 0, "%s: LANE_LIMIT named lanes 0x%05x, far from the range ends, at %lld",
+            test, r.stray_lanes, static_cast<long long>(r.stray_at));
+
+  // LIMIT alone enabled, so that irq shows that cause
+  uint32_t irq = apb(b).rd(PK_REG_IRQ_STATUS);
+  apb(b).wr(PK_REG_IRQ_ENABLE, PK_IRQ_LIMIT);
+  b.h.run(2);
+  b.h.check((irq & PK_IRQ_LIMIT) && b.h.irq(), "%s: IRQ_STATUS 0x%03x, irq %d with LIMIT enabled",
+            test, irq, b.h.irq() ? 1 : 0);
+  apb(b).wr(PK_REG_IRQ_ENABLE, kIrqAll);
+
+  uint32_t proto = apb(b).rd(PK_REG_PROTO);
+  uint32_t wrong = PK_IRQ_PROTO | PK_IRQ_UPD_TIMEOUT | PK_IRQ_UPD_DEADLINE | PK_IRQ_ALARM |
+                   PK_IRQ_ESCALATION;
+  b.h.check(proto == 0 && (irq & wrong) == 0, "%s: PROTO 0x%x, IRQ_STATUS 0x%03x", test, proto,
+            irq);
+}
+
+int drift_and_judge_ends(Bench& b, std::vector<EndSetting>& ends, const char* test) {
+  drift_to_ends(b, ends);
+  Counts    before = b.counts();
+  EndResult r      = run_to_ends(b, ends, test);
+  judge_ends(b, r, ends, before, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
+// ============================================================================
+// track_range_end
+// ============================================================================
+// Restore with the thresholds at their centres and the edges that a sweep
+// measures, cut at the ends of the DAC range, then drift past the ends.
+int test_track_range_end(const TestArgs& args) {
+  const char*             test = "track_range_end";
+  Bench                   b(args);
+  std::vector<EndSetting> ends = threshold_ends(b);
+  restore_with_edges(b, b.h.default_gate(), test);
+  check_cut_edges(b, ends, "restored", test);
+  return drift_and_judge_ends(b, ends, test);
+}
+
+// ============================================================================
+// track_end_phase
+// ============================================================================
+// A read eye and a write eye cut by an end of their phase range. Seed 1 puts
+// both at phase 0, with the gate at RL + 6, and seed 2 at the top codes
+// 5,183 and 1,023, with the gate at RL + 4. Every other read eye keeps at
+// least one UI from the end.
+int test_track_end_phase(const TestArgs& args) {
+  const char* test = "track_end_phase";
+  Bench       b(args);
+  Channel&    ch   = channel(b);
+  const bool  high = args.seed % 2 == 0;
+  const int   read_lane = 5, write_lane = 11;
+  const int   gate      = b.h.timing().rl + (high ? 4 : 6);
+  calm_offsets(b, {});
+
+  std::uniform_real_distribution<double> skew(1.0, 3.5);
+  for (int lane = 0; lane < kRxLanes; ++lane) ch.set_rx_skew(lane, high ? -skew(b.rng) : skew(b.rng));
+  ch.set_rx_skew(read_lane, 0.0);
+  ch.set_tx_skew(write_lane, 0.0);
+  double read_target  = high ? kTopCode[kRead] - kPhaseStart : kPhaseStart;
+  double write_target = high ? kTopCode[kWrite] - kPhaseStart : kPhaseStart;
+  ch.set_rx_skew(read_lane,
+                 (read_target - ch.read_phase_centre(read_lane, b.h.timing().rl, gate)) / kPiSteps);
+  ch.set_tx_skew(write_lane, (ch.write_phase_centre(write_lane) - write_target) / kPiSteps);
+
+  std::vector<EndSetting> ends = {{kRead, read_lane, high}, {kWrite, write_lane, high}};
+  restore_with_edges(b, gate, test);
+  check_cut_edges(b, ends, "restored", test);
+  return drift_and_judge_ends(b, ends, test);
+}
+
+// ============================================================================
+// track_end_trained
+// ============================================================================
+// The slicer offsets of track_range_end, brought up by a training whose
+// sweeps stop at the range ends
+int test_track_end_trained(const TestArgs& args) {
+  const char*             test = "track_end_trained";
+  Bench                   b(args);
+  std::vector<EndSetting> ends = threshold_ends(b);
+  if (!bring_up(b, kDefault, test)) return b.h.errors();
+  check_cut_edges(b, ends, "trained", test);
+  uint32_t pass = apb(b).rd(PK_REG_LANE_PASS);
+  b.h.check(pass == kAllRx, "%s: LANE_PASS 0x%05x after training", test, pass);
+  return drift_and_judge_ends(b, ends, test);
+}
+
+}  // namespace
+
+const std::vector<TestInfo>& end_tests() {
+  static const std::vector<TestInfo> list = {
+      {"track_range_end", test_track_range_end, false},
+      {"track_end_phase", test_track_end_phase, false},
+      {"track_end_trained", test_track_end_trained, false},
+  };
+  return list;
+}
+
+}  // namespace pk

@@ -1,0 +1,7 @@
+# ============================================================================
+# tests_end.mk : tracking into the range ends, name.seed
+# ============================================================================
+DV_TESTS_END := \
+  track_range_end.1 \
+  track_end_phase.1 track_end_phase.2 \
+  track_end_trained.1
