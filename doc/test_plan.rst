@@ -691,7 +691,37 @@ track_config_change  1, 2,   300,000 clocks of drift and traffic as in         T
                              until 16 gaps after the return to 2 the lag is
                              not judged, and no step may leave a setting over
                              3 from its centre and further from it.
+track_range_end      1       Restore with lane 7's upper eye centred at code   Target 2,
+                             123.5 and lane 2's lower eye at 4.5 (slicer       case S5,
+                             offsets of 35.5 codes, noise 1.66 LSB), edges     section 9.5
+                             cut at the range ends, TRACK at its reset value
+                             and traffic at 50%. Both centres drift until
+                             they are a code past the ends, and 8,192 clocks
+                             more. Every setting within 3 of its centre
+                             clipped to the range at every sample and swap,
+                             no read or write lost or wrong, the limit flags
+                             of these two lanes and no other, LIMIT and
+                             ``irq``.
+track_end_phase      1, 2    As track_range_end for lane 5's read eye and      Target 2,
+                             lane 11's write eye, each centred 4.5 steps from  case S5,
+                             an end of its range. Seed 1 takes the ends at     section 9.5
+                             phase 0 with the gate at RL + 6 and the receive
+                             skew of every other lane at 1 to 3.5 UI. Seed 2
+                             takes the ends at 5,183 and 1,023 with the gate
+                             at RL + 4 and the other skews at -3.5 to -1 UI.
+track_end_trained    1       The channel of track_range_end brought up by      Target 2,
+                             training, whose sweeps stop at codes 127 and 0.   case S5,
+                             Every lane passes, then the checks of             section 9.5
+                             track_range_end.
 ===================  ======  ================================================  =============
+
+The range-end tests that restore write every lane's edges as a sweep would
+measure them: the first and last whole code or step inside the channel
+model's published eye, cut at the end of the range. Against a training of
+the same channel these edges are about one code narrower (codes 110 and 18
+where training measures 109 and 19). Every slicer that is not named keeps
+its offset within 10 codes, so no other lane comes near a range end and a
+limit flag on it fails the run.
 
 The port checker adds one assertion for these tests. In a refresh gap while
 ``dfi_init_complete`` is high and no retrain or eye scan is requested, a
