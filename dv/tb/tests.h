@@ -37,6 +37,7 @@ const std::vector<TestInfo>& ref_tests();
 const std::vector<TestInfo>& hold_tests();
 const std::vector<TestInfo>& cfg_tests();
 const std::vector<TestInfo>& win_tests();
+const std::vector<TestInfo>& end_tests();
 const TestInfo*              find_test(const std::string& name);
 int                          run_test(const TestInfo& test, const TestArgs& args);
 
