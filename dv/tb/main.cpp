@@ -31,6 +31,7 @@ int main(int argc, char** argv) {
     for (const auto& test : pk::ref_tests()) std::printf("%s\n", test.name);
     for (const auto& test : pk::hold_tests()) std::printf("%s\n", test.name);
     for (const auto& test : pk::cfg_tests()) std::printf("%s\n", test.name);
+    for (const auto& test : pk::acc_tests()) std::printf("%s\n", test.name);
     return name.empty() ? 2 : 0;
   }
   const pk::TestInfo* test = pk::find_test(name);
@@ -41,6 +42,9 @@ int main(int argc, char** argv) {
     if (!test && name == entry.name) test = &entry;
   }
   for (const auto& entry : pk::cfg_tests()) {
+    if (!test && name == entry.name) test = &entry;
+  }
+  for (const auto& entry : pk::acc_tests()) {
     if (!test && name == entry.name) test = &entry;
   }
   if (!test) {

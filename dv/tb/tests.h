@@ -36,6 +36,7 @@ const std::vector<TestInfo>& cov_tests();
 const std::vector<TestInfo>& ref_tests();
 const std::vector<TestInfo>& hold_tests();
 const std::vector<TestInfo>& cfg_tests();
+const std::vector<TestInfo>& acc_tests();
 const TestInfo*              find_test(const std::string& name);
 int                          run_test(const TestInfo& test, const TestArgs& args);
 
