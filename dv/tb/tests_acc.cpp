@@ -22,21 +22,23 @@ constexpr int      kNoiseCount      = sizeof(kNoiseLevels) / sizeof(kNoiseLevels
 constexpr uint32_t kVictims         = 0x31E4Bu;
 constexpr uint64_t kChannelSeedBase = 0x4E01500000ull;
 constexpr uint64_t kTrainLimit      = 400000;
+constexpr double   kCornerNoise     = 2.2;
+constexpr double   kCornerOffset    = 19.5;
 
 // Levels -48, 0 and +48 LSB joined by straight lines between symbol centres,
 // no pre- or postcursor. The harness seed stays apart from the channel seed,
 // so these channels are not those of train_accuracy.
 HarnessConfig linear_channel(uint64_t seed, double noise) {
-  HarnessConfig config        = HarnessConfig::seeded(seed);
-  ChannelConfig& channel      = config.channel;
-  channel.seed                = kChannelSeedBase + seed;
-  channel.skew_ui             = 4.0;
-  channel.offset_codes        = 20.0;
-  channel.level_lsb           = 48.0;
-  channel.precursor           = 0.0;
-  channel.postcursor          = 0.0;
-  channel.edge_ui             = 1.0;
-  channel.noise_lsb           = noise;
+  HarnessConfig  config = HarnessConfig::seeded(seed);
+  ChannelConfig& channel = config.channel;
+  channel.seed           = kChannelSeedBase + seed;
+  channel.skew_ui        = 4.0;
+  channel.offset_codes   = 20.0;
+  channel.level_lsb      = 48.0;
+  channel.precursor      = 0.0;
+  channel.postcursor     = 0.0;
+  channel.edge_ui        = 1.0;
+  channel.noise_lsb      = noise;
   return config;
 }
 
@@ -45,18 +47,16 @@ double seed_noise(uint64_t seed) { return kNoiseLevels[(seed + kNoiseCount - 1) 
 // ============================================================================
 // Analytic centres
 // ============================================================================
-// Read and write phase from the lane settings formulas, thresholds from the
-// DAC code scale with the channel's own slicer offset added to the code.
-struct Centres {
-  std::array<double, kSettingKinds> value{};
-};
+// Phases from the lane settings formulas. A slicer offset moves the compare
+// level, so each threshold centre is the nominal code less the offset.
+using Centres = std::array<double, kSettingKinds>;
 
 Centres spec_centres(Channel& channel, int lane, int rl, int gate) {
-  Centres centres;
-  centres.value[kReadPhase] = 64.0 * (40.0 * (rl - gate + 6) + channel.rx_skew(lane) + 0.5);
-  centres.value[kUpperCode] = 88.0 - channel.upper_offset(lane);
-  centres.value[kLowerCode] = 40.0 - channel.lower_offset(lane);
-  if (lane < kTxLanes) centres.value[kWritePhase] = 64.0 * (8.0 - channel.tx_skew(lane));
+  Centres centres{};
+  centres[kReadPhase] = 64.0 * (40.0 * (rl - gate + 6) + channel.rx_skew(lane) + 0.5);
+  centres[kUpperCode] = 88.0 - channel.upper_offset(lane);
+  centres[kLowerCode] = 40.0 - channel.lower_offset(lane);
+  if (lane < kTxLanes) centres[kWritePhase] = 64.0 * (8.0 - channel.tx_skew(lane));
   return centres;
 }
 
@@ -68,17 +68,21 @@ struct Worst {
   std::array<int, kSettingKinds>    lane{{-1, -1, -1, -1}};
 };
 
-void train_and_judge(Harness& h, const char* test, double noise) {
+void train_and_judge(Harness& h, const char* test, double noise, bool aggressor) {
   Apb&     apb     = h.apb();
   Channel& channel = h.channel();
 
-  // Set-up as in train_accuracy, aggressor pattern on
+  // Set-up as in train_accuracy
   h.reset();
   h.program_timing();
   h.disable_tracking();
-  apb.wr(PK_REG_PATTERN, 1);
-  apb.wr(PK_REG_VICTIM, kVictims);
-  h.check(apb.rd(PK_REG_PATTERN) == 1 && apb.rd(PK_REG_VICTIM) == kVictims,
+  if (aggressor) {
+    apb.wr(PK_REG_PATTERN, 1);
+    apb.wr(PK_REG_VICTIM, kVictims);
+  }
+  uint32_t pattern = aggressor ? 1 : 0;
+  uint32_t victims = aggressor ? kVictims : 0;
+  h.check(apb.rd(PK_REG_PATTERN) == pattern && apb.rd(PK_REG_VICTIM) == victims,
           "%s: PATTERN 0x%x VICTIM 0x%05x read back", test, apb.rd(PK_REG_PATTERN),
           apb.rd(PK_REG_VICTIM));
 
@@ -119,21 +123,21 @@ void train_and_judge(Harness& h, const char* test, double noise) {
       live[kWritePhase] = static_cast<int>(PK_LN_TX_PHASE(apb.lane_rd(lane, PK_LN_LIVE_TX)));
     }
     std::array<double, kSettingKinds> error{};
-    for (int kind = 0; kind < kSettingKinds; ++kind) error[kind] = live[kind] - centres.value[kind];
+    for (int kind = 0; kind < kSettingKinds; ++kind) error[kind] = live[kind] - centres[kind];
 
     char tx_skew[16] = "      -";
     char write[40]   = "   -                    ";
     if (lane < kTxLanes) {
       std::snprintf(tx_skew, sizeof(tx_skew), "%+7.3f", channel.tx_skew(lane));
       std::snprintf(write, sizeof(write), "%4d (%7.2f)  %+6.2f", live[kWritePhase],
-                    centres.value[kWritePhase], error[kWritePhase]);
+                    centres[kWritePhase], error[kWritePhase]);
     }
     h.note("%s: %4d  %+7.3f  %s  %+6.2f/%+6.2f  %5d (%8.2f)  %+6.2f  %s  %3d (%6.2f)  %+5.2f  "
            "%3d (%6.2f)  %+5.2f",
            test, lane, channel.rx_skew(lane), tx_skew, channel.upper_offset(lane),
-           channel.lower_offset(lane), live[kReadPhase], centres.value[kReadPhase],
-           error[kReadPhase], write, live[kUpperCode], centres.value[kUpperCode],
-           error[kUpperCode], live[kLowerCode], centres.value[kLowerCode], error[kLowerCode]);
+           channel.lower_offset(lane), live[kReadPhase], centres[kReadPhase],
+           error[kReadPhase], write, live[kUpperCode], centres[kUpperCode],
+           error[kUpperCode], live[kLowerCode], centres[kLowerCode], error[kLowerCode]);
     uint32_t rx_edge  = apb.lane_rd(lane, PK_LN_EDGE_RX);
     uint32_t thr_edge = apb.lane_rd(lane, PK_LN_EDGE_THR);
     char     tx_edges[24] = "";
@@ -159,11 +163,11 @@ void train_and_judge(Harness& h, const char* test, double noise) {
     for (SettingKind kind : order) {
       if (kind == kWritePhase && lane >= kTxLanes) continue;
       double limit = (kind == kReadPhase || kind == kWritePhase) ? kTargetSteps : kTargetCodes;
-      h.check(std::fabs(model[kind] - centres.value[kind]) < 0.01,
+      h.check(std::fabs(model[kind] - centres[kind]) < 0.01,
               "%s: lane %d %s centre of the channel model %.3f, formula %.3f", test, lane,
-              names[kind], model[kind], centres.value[kind]);
+              names[kind], model[kind], centres[kind]);
       h.check(std::fabs(error[kind]) <= limit, "%s: lane %d %s %d, centre %.2f, %.2f off", test,
-              lane, names[kind], live[kind], centres.value[kind], error[kind]);
+              lane, names[kind], live[kind], centres[kind], error[kind]);
       if (worst.lane[kind] < 0 || std::fabs(error[kind]) > worst.error[kind]) {
         worst.error[kind] = std::fabs(error[kind]);
         worst.lane[kind]  = lane;
@@ -193,7 +197,27 @@ int test_train_noise(const TestArgs& args) {
   Harness     h(linear_channel(args.seed, noise));
   h.note("%s: noise %.2f LSB at every slicer, channel seed 0x%llx, victims 0x%05x", test, noise,
          static_cast<unsigned long long>(kChannelSeedBase + args.seed), kVictims);
-  train_and_judge(h, test, noise);
+  train_and_judge(h, test, noise, true);
+  h.finish();
+  return h.errors();
+}
+
+// ============================================================================
+// train_offset_corner
+// ============================================================================
+// One lane's upper slicer offset at -19.5 codes and lower at +19.5 codes puts
+// its +1 level past code 127 and its -1 level below code 0, out of reach of
+// both threshold sweeps. The aggressor pattern stays off here.
+int test_train_offset_corner(const TestArgs& args) {
+  const char* test   = "train_offset_corner";
+  int         corner = static_cast<int>((args.seed * 7) % kRxLanes);
+  Harness     h(linear_channel(args.seed, kCornerNoise));
+  h.channel().set_offsets(corner, -kCornerOffset, kCornerOffset);
+  h.note("%s: noise %.2f LSB, channel seed 0x%llx, lane %d offsets %+.1f/%+.1f, eyes at %.1f "
+         "and %.1f, aggressor pattern off",
+         test, kCornerNoise, static_cast<unsigned long long>(kChannelSeedBase + args.seed), corner,
+         -kCornerOffset, kCornerOffset, 88.0 + kCornerOffset, 40.0 - kCornerOffset);
+  train_and_judge(h, test, kCornerNoise, false);
   h.finish();
   return h.errors();
 }
@@ -203,6 +227,7 @@ int test_train_noise(const TestArgs& args) {
 const std::vector<TestInfo>& acc_tests() {
   static const std::vector<TestInfo> list = {
       {"train_noise", test_train_noise, false},
+      {"train_offset_corner", test_train_offset_corner, false},
   };
   return list;
 }
