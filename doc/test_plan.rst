@@ -115,6 +115,29 @@ train_accuracy             1 to 16    Training from reset with the default sweep
                                       its reported edges and run at least
                                       MIN_WIDTH wide, all lanes passed, training
                                       within 400,000 clocks, then traffic
+train_noise                1, 2, 3,   Training from reset with the default sweep      Target 1
+                           5, 6, 20,  settings and the aggressor pattern on (VICTIM
+                           24, 31     0x31E4B), on channels whose levels are joined
+                                      by straight lines between symbol centres, with
+                                      no other ISI. Skews up to 4 UI, receive and
+                                      transmit drawn apart, offsets up to 20 codes,
+                                      Gaussian noise at the slice's and the DRAM's
+                                      slicers. Noise of 1.5, 1.7, 1.85, 1.98, 2.2,
+                                      2.4, 2.6 or 2.8 LSB, seed s taking entry
+                                      (s - 1) mod 8 from 0. Every read and write
+                                      phase within 2 PI steps and every threshold
+                                      within 2 codes of the centres of the lane
+                                      settings formulas, all lanes passed,
+                                      training within 400,000 clocks, every lane's
+                                      error printed
+train_offset_corner        1, 5, 10,  As train_noise at 2.2 LSB with the aggressor    Target 1,
+                           79, 106,   pattern off, one lane (7s mod 18) with upper    thresholds
+                           109        and lower slicer offsets of -19.5 and +19.5     at the range
+                                      codes. Its eyes are centred at codes 107.5 and  ends
+                                      20.5, with the +1 level past code 127 and the
+                                      -1 level below code 0, and its thresholds are
+                                      judged against these centres like every other
+                                      setting.
 dead_lane                  1          One lane with both eyes closed: LANE_DEAD and   Dead lane
                                       LANE_PASS as the model's step outcome gives
                                       them, LANE_STAT, the DEAD_LANE interrupt and
