@@ -38,7 +38,7 @@ DV_SRCS    := $(DV_MODELS) \
               $(DV_TB)/tests_mut.cpp $(DV_TB)/tests_ref.cpp \
               $(DV_TB)/tests_hold.cpp $(DV_TB)/tests_cfg.cpp \
               $(DV_TB)/tests_win.cpp $(DV_TB)/tests_end.cpp \
-              $(DV_TB)/main.cpp
+              $(DV_TB)/tests_acc.cpp $(DV_TB)/main.cpp
 DV_HDRS    := $(wildcard $(DV_TB)/*.h) sw/pk_regs.h
 DV_SVA     := $(DV_CHECKERS)
 DV_RTL     := $(wildcard rtl/*.v rtl/wrap/*.v rtl/include/*.vh) $(DV_FILELIST)
@@ -61,6 +61,7 @@ include dv/tb/tests_hold.mk
 include dv/tb/tests_cfg.mk
 include dv/tb/tests_win.mk
 include dv/tb/tests_end.mk
+include dv/tb/tests_acc.mk
 
 DV_TESTS ?= \
   models.1 \
@@ -92,7 +93,8 @@ DV_TESTS ?= \
   $(DV_TESTS_HOLD) \
   $(DV_TESTS_CFG) \
   $(DV_TESTS_WIN) \
-  $(DV_TESTS_END)
+  $(DV_TESTS_END) \
+  $(DV_TESTS_ACC)
 
 # ----------------------------------------------------------------------------
 # Builds
