@@ -64,6 +64,7 @@ module pk_dft_point #(
   // The range end is decoded from a staged select and never registered,
   // because registered constants leave the equivalence check with merged
   // copies that have no partner in the netlist.
+  wire [VW-1:0] max_s0;
   wire [VW-1:0] max_s1;
   wire [VW-1:0] max_s3;
 
@@ -71,6 +72,7 @@ module pk_dft_point #(
     if (FIXED_MAX != 0) begin : g_fixed
       localparam [VW-1:0] MAX_V = FIXED_MAX[VW-1:0];
 
+      assign max_s0 = MAX_V;
       assign max_s1 = MAX_V;
       assign max_s3 = MAX_V;
 
@@ -92,6 +94,7 @@ module pk_dft_point #(
         end
       end
 
+      assign max_s0 = max_of(sel);
       assign max_s1 = max_of(sel_s1);
       assign max_s3 = max_of(sel_s3);
     end
@@ -115,11 +118,19 @@ module pk_dft_point #(
   // rollback, a swap or a training load, so the sequencer waits for the
   // stages to fill after a parameter change or a rollback.
 
-  // Stage 1: eye width
-  reg [VW-1:0] value_s1;
-  reg [VW-1:0] low_s1;
-  reg          has_s1;
-  reg [SW-1:0] width_s1;
+  // Stage 1: eye width and cut edge
+  // The span runs from the live value to the edge away from the cut one
+  wire          cut_hi_s0 = high_sel == max_s0;
+  wire          cut_lo_s0 = low_sel == {VW{1'b0}};
+  wire [SW-1:0] span_hi_s0 = {1'b0, value_sel} - {1'b0, low_sel};
+  wire [SW-1:0] span_lo_s0 = {1'b0, high_sel} - {1'b0, value_sel};
+
+  reg  [VW-1:0] value_s1;
+  reg  [VW-1:0] low_s1;
+  reg           has_s1;
+  reg  [SW-1:0] width_s1;
+  reg           cut_s1;
+  reg  [SW-1:0] span_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,20 +138,31 @@ module pk_dft_point #(
       low_s1   <= {VW{1'b0}};
       has_s1   <= 1'b0;
       width_s1 <= {SW{1'b0}};
+      cut_s1   <= 1'b0;
+      span_s1  <= {SW{1'b0}};
     end else begin
       value_s1 <= value_sel;
       low_s1   <= low_sel;
       has_s1   <= has_sel;
       width_s1 <= {1'b0, high_sel} - {1'b0, low_sel};
+      cut_s1   <= cut_hi_s0 != cut_lo_s0;
+      span_s1  <= cut_hi_s0 ? span_hi_s0 : span_lo_s0;
     end
   end
 
   // Stage 2: room to the upper end, centre and D
   // D reaches D_MARGIN past the trained edges, where the error counts are
   // steep in the offset, so the two sums weigh the centre and not the
-  // rare errors deep inside the eye
+  // rare errors deep inside the eye. An edge at its range end only marks
+  // where the sweep stopped, and half the cut width would leave the points
+  // inside the eye. With one edge cut, D therefore reaches D_MARGIN past the
+  // other edge from the live value, and never less than half the width.
   wire [SW-1:0] half_lo_s1 = {width_s1[SW-1], width_s1[SW-1:1]};
   wire [SW-1:0] room_hi_s1 = {1'b0, max_s1} - {1'b0, value_s1};
+  wire          far_s1 = cut_s1 && !span_s1[SW-1] && (span_s1[VW-1:0] > half_lo_s1[VW-1:0]);
+  wire [DW-1:0] margin_d = {{(DW - 8) {1'b0}}, cfg_trk_margin};
+  wire [DW-1:0] dist_half_s1 = {{(DW - VW) {1'b0}}, half_lo_s1[VW-1:0]} + margin_d;
+  wire [DW-1:0] dist_far_s1 = {{(DW - VW) {1'b0}}, span_s1[VW-1:0]} + margin_d;
 
   reg           bad_s2;
   reg           has_s2;
@@ -162,7 +184,7 @@ module pk_dft_point #(
       has_s2     <= has_s1;
       room_hi_s2 <= room_hi_s1[SW-1] ? {VW{1'b0}} : room_hi_s1[VW-1:0];
       centre_s2  <= low_s1 + half_lo_s1[VW-1:0];
-      dist_s2    <= {{(DW - VW) {1'b0}}, half_lo_s1[VW-1:0]} + {{(DW - 8) {1'b0}}, cfg_trk_margin};
+      dist_s2    <= far_s1 ? dist_far_s1 : dist_half_s1;
       narrow_s2  <= half_lo_s1 == {SW{1'b0}};
     end
   end

@@ -474,17 +474,24 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
 // stages are checked once their inputs have held for four clocks, because
 // the sequencer never uses them earlier.
 module pk_dft_point_chk #(
-    parameter integer VW = 13
+    parameter integer VW        = 13,
+    parameter integer FIXED_MAX = 0,
+    parameter integer DW        = 14
 ) (
     input logic          clk,
     input logic          rst_n,
+    input logic [   7:0] cfg_trk_margin,
+    input logic [   3:0] cfg_trk_floor,
     input logic [   1:0] sel,
     input logic [VW-1:0] value_sel,
     input logic [VW-1:0] low_sel,
     input logic [VW-1:0] high_sel,
+    input logic          has_sel,
     input logic          ref_ok,
     input logic [VW-1:0] ref_dist,
+    input logic [DW-1:0] dist_s2,
     input logic [   2:0] mode_d,
+    input logic          by_ref_d,
     input logic [VW-1:0] value_s1,
     input logic [VW-1:0] plus_s3,
     input logic [VW-1:0] minus_s3,
@@ -500,21 +507,80 @@ module pk_dft_point_chk #(
   default disable iff (!rst_n);
 
   // Clocks since the inputs last changed
-  logic [3+4*VW-1:0] inputs_q;
-  logic [       2:0] held_q;
+  localparam integer IW = 16 + 4 * VW;
+
+  logic [IW-1:0] inputs;
+  logic [IW-1:0] inputs_q;
+  logic [   2:0] held_q;
+
+  assign inputs = {
+    cfg_trk_margin, cfg_trk_floor, has_sel, sel, value_sel, low_sel, high_sel, ref_ok, ref_dist
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inputs_q <= '0;
       held_q   <= '0;
     end else begin
-      inputs_q <= {sel, value_sel, low_sel, high_sel, ref_ok, ref_dist};
-      if ({sel, value_sel, low_sel, high_sel, ref_ok, ref_dist} != inputs_q) held_q <= '0;
+      inputs_q <= inputs;
+      if (inputs != inputs_q) held_q <= '0;
       else if (held_q != 3'd7) held_q <= held_q + 3'd1;
     end
   end
 
   wire settled = held_q >= 3'd4;
+
+  // --------------------------------------------------------------------------
+  // Probe distance
+  // --------------------------------------------------------------------------
+  int range_end;
+  int value;
+  int low;
+  int high;
+  int margin;
+  int half;
+  int span;
+  int reach;
+  bit cut_hi;
+  bit cut_lo;
+
+  always_comb begin
+    if (FIXED_MAX != 0) range_end = FIXED_MAX;
+    else if (sel == 2'd1 || sel == 2'd2) range_end = PK_DAC_MAX;
+    else if (sel == 2'd3) range_end = PK_TXPH_MAX;
+    else range_end = PK_RXPH_MAX;
+
+    value  = int'(value_sel);
+    low    = int'(low_sel);
+    high   = int'(high_sel);
+    margin = int'(cfg_trk_margin);
+    half   = (high - low) >>> 1;
+    cut_hi = high == range_end;
+    cut_lo = low == 0;
+    span   = cut_hi ? value - low : high - value;
+    reach  = ((cut_hi != cut_lo) && (span > half)) ? span + margin : half + margin;
+  end
+
+  // An edge on its range end is where the training sweep stopped. D then
+  // reaches D_MARGIN past the other edge from the live value, or half the
+  // width past the live value where that is further.
+  a_dist_rule: assert property (
+    settled && has_sel && high >= low |-> int'(dist_s2) == reach);
+
+  // A one-sided sum that becomes the reference is taken at least D_MARGIN
+  // outside the uncut edge, in the error slope
+  a_first_side_cut_hi: assert property (
+    settled && cut_hi && !cut_lo && value >= low && mode_d == PK_DFT_MODE_EDGE_LO && !by_ref_d
+    |-> int'(plus_d) <= low - margin);
+
+  a_first_side_cut_lo: assert property (
+    settled && cut_lo && !cut_hi && value <= high && mode_d == PK_DFT_MODE_EDGE_HI && !by_ref_d
+    |-> int'(minus_d) >= high + margin);
+
+  // A setting on its range end is held at the limit unless D_FLOOR is zero
+  a_limit_at_end: assert property (
+    settled && (mode_d != PK_DFT_MODE_NONE) && (cfg_trk_floor != 4'd0) &&
+    (value == 0 || value == range_end) |-> mode_d == PK_DFT_MODE_LIMIT);
 
   a_pair_plus_above: assert property (
     settled && mode_d == PK_DFT_MODE_PAIR |-> plus_s3 > value_s1);
@@ -533,22 +599,29 @@ module pk_dft_point_chk #(
 endmodule
 
 bind pk_dft_point pk_dft_point_chk #(
-    .VW(VW)
+    .VW       (VW),
+    .FIXED_MAX(FIXED_MAX),
+    .DW       (DW)
 ) u_pk_dft_point_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .sel      (sel),
-    .value_sel(value_sel),
-    .low_sel  (low_sel),
-    .high_sel (high_sel),
-    .ref_ok   (ref_ok),
-    .ref_dist (ref_dist),
-    .mode_d   (mode_d),
-    .value_s1 (value_s1),
-    .plus_s3  (plus_s3),
-    .minus_s3 (minus_s3),
-    .plus_d   (plus_d),
-    .minus_d  (minus_d)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cfg_trk_margin(cfg_trk_margin),
+    .cfg_trk_floor (cfg_trk_floor),
+    .sel           (sel),
+    .value_sel     (value_sel),
+    .low_sel       (low_sel),
+    .high_sel      (high_sel),
+    .has_sel       (has_sel),
+    .ref_ok        (ref_ok),
+    .ref_dist      (ref_dist),
+    .dist_s2       (dist_s2),
+    .mode_d        (mode_d),
+    .by_ref_d      (by_ref_d),
+    .value_s1      (value_s1),
+    .plus_s3       (plus_s3),
+    .minus_s3      (minus_s3),
+    .plus_d        (plus_d),
+    .minus_d       (minus_d)
 );
 
 // ============================================================================
