@@ -136,18 +136,22 @@ struct Config {
   int     floor   = 2;   // D_FLOOR: closer to a range end the lane holds
   int     rail    = 0;   // thresholds start near the DAC ends and drift toward them
   int     episodes = 0;  // TRACK changed in episodes, as track_config_change does
-  int     release = 0;   // range-end rules of release 1.0, a mask of the three below
+  int     release = 0;   // range-end rules of release 1.0, a mask of the four below
   int     trace   = -1;  // lane whose threshold decisions are printed
   int     ends    = 0;   // judge only the thresholds within D of a range end
+  int     cut     = 0;   // thresholds restored at eyes cut by the DAC ends
+  int     inward  = 0;   // those eyes drift toward mid-range instead
   Pulse   pulse;
 };
 
 // Range-end rules of release 1.0: every pair fed the reference, a parameter
-// without one voted at its trained edge against PASS_TOL, and a clear ENABLE
-// or a D_MARGIN change cleared the references
+// without one voted at its trained edge against PASS_TOL, a clear ENABLE or
+// a D_MARGIN change cleared the references, and D was half the trained width
+// plus D_MARGIN even where an edge lay on its range end
 constexpr int kAllPairs = 1;
 constexpr int kEdgeVote = 2;
 constexpr int kClear    = 4;
+constexpr int kCutHalf  = 8;
 
 struct Lane {
   double centre[4];   // analytic centre, codes
@@ -160,6 +164,7 @@ struct Lane {
   int    ref[4];        // reference for one-sided votes
   int    ref_d[4];      // probe distance it was summed at
   bool   ref_ok[4];
+  bool   limit[4];      // last probe held at the floor
   bool   tx = true;
 };
 
@@ -172,6 +177,9 @@ struct Stats {
   double inward    = 0.0;  // summed offset toward mid-range, thresholds near an end
   long   one_sided = 0;    // samples of those
   double edge_worst = 0.0; // their largest error
+  double cut_worst  = 0.0; // largest threshold error against the clipped centre
+  int    past_end   = 0;   // thresholds whose centre ended past a range end
+  int    held       = 0;   // of those, the ones at the limit at the end
 };
 
 class Model {
@@ -211,6 +219,7 @@ class Model {
   }
 
   void train(Lane& l, int par);
+  int  reach(const Lane& l, int par) const;
   void probe(Lane& l, int par);
   int  vote_pair(Lane& l, int par, int d);
   int  vote_one_sided(Lane& l, int par, int d, int side);
@@ -314,17 +323,29 @@ int Model::vote_one_sided(Lane& l, int par, int d, int side) {
   return vote;
 }
 
+// Probe distance D. An edge on its range end is where the sweep stopped, so
+// with one edge cut D reaches D_MARGIN past the other edge from the live
+// value, and never less than half the width.
+int Model::reach(const Lane& l, int par) const {
+  int  half   = (l.hi[par] - l.lo[par]) / 2;
+  bool cut_hi = l.hi[par] == kMax[par];
+  bool cut_lo = l.lo[par] == 0;
+  int  span   = cut_hi ? l.live[par] - l.lo[par] : l.hi[par] - l.live[par];
+  if (!(c_.release & kCutHalf) && cut_hi != cut_lo && span > half) return span + margin_;
+  return half + margin_;
+}
+
 // One probe and its sign-sign step. A side closer to its range end than D
 // is not probed, and closer than D_FLOOR the accumulator holds.
 void Model::probe(Lane& l, int par) {
-  int half = (l.hi[par] - l.lo[par]) / 2;
-  int d    = half + margin_;
+  int d = reach(l, par);
   if (d <= 0) return;
   int room_hi = kMax[par] - l.live[par];
   int room_lo = l.live[par];
   bool clip_hi = room_hi < d;
   bool clip_lo = room_lo < d;
-  if (room_hi < c_.floor || room_lo < c_.floor || (clip_hi && clip_lo)) return;
+  l.limit[par] = room_hi < c_.floor || room_lo < c_.floor || (clip_hi && clip_lo);
+  if (l.limit[par]) return;
   int vote = clip_hi ? vote_one_sided(l, par, d, 1)
            : clip_lo ? vote_one_sided(l, par, d, -1)
                      : vote_pair(l, par, d);
@@ -376,6 +397,13 @@ Stats Model::run() {
         l.drift[p]   = toward;
         l.reverse[p] = -1;
       }
+
+      // Eyes 3.5 codes inside the DAC ends, so the sweep stops at the end
+      if (c_.cut) {
+        l.centre[p]  = p == kUp ? 123.5 : 4.5;
+        l.drift[p]   = c_.inward ? -toward : toward;
+        l.reverse[p] = -1;
+      }
     }
     for (int p = 0; p < 4; ++p) l.live[p] = int(std::lround(l.centre[p]));
     for (int p = 0; p < 4; ++p) {
@@ -383,7 +411,17 @@ Stats Model::run() {
       l.ref[p]    = 0;
       l.ref_d[p]  = 0;
       l.ref_ok[p] = false;
+      l.limit[p]  = false;
       train(l, p);
+    }
+
+    // Thresholds restored at the centres, rounded toward the DAC ends, with
+    // the edges that the sweep measured
+    if (c_.cut) {
+      l.live[kUp]   = int(std::ceil(l.centre[kUp]));
+      l.live[kLo]   = int(std::floor(l.centre[kLo]));
+      l.shadow[kUp] = l.live[kUp];
+      l.shadow[kLo] = l.live[kLo];
     }
   }
 
@@ -545,7 +583,10 @@ Stats Model::run() {
           // Offset toward the middle of the range of a threshold whose
           // centre lies within D of a range end
           if (p != kUp && p != kLo) continue;
-          int  d       = (l.hi[p] - l.lo[p]) / 2 + margin_;
+          double clipped = std::min(double(kMax[p]), std::max(0.0, l.centre[p]));
+          if (t >= c_.settle)
+            stats.cut_worst = std::max(stats.cut_worst, std::fabs(l.live[p] - clipped));
+          int  d       = reach(l, p);
           bool clip_hi = kMax[p] - l.centre[p] < d;
           bool clip_lo = l.centre[p] < d;
           if (clip_hi == clip_lo) continue;
@@ -555,6 +596,14 @@ Stats Model::run() {
           if (t >= c_.settle) stats.edge_worst = std::max(stats.edge_worst, e);
         }
       }
+    }
+  }
+  // A threshold whose centre has passed a range end must hold at the limit
+  for (const Lane& l : lanes) {
+    for (int p : {kUp, kLo}) {
+      if (l.centre[p] <= kMax[p] && l.centre[p] >= 0) continue;
+      stats.past_end++;
+      if (l.limit[p]) stats.held++;
     }
   }
   return stats;
@@ -592,6 +641,8 @@ int main(int argc, char** argv) {
     else if (key == "release") c.release = int(value);
     else if (key == "trace") c.trace = int(value);
     else if (key == "ends") c.ends = int(value);
+    else if (key == "cut") c.cut = int(value);
+    else if (key == "inward") c.inward = int(value);
     else {
       std::fprintf(stderr, "trk_model: unknown option %s\n", key.c_str());
       return 2;
@@ -604,6 +655,9 @@ int main(int argc, char** argv) {
   double inward     = 0.0;
   long   one_sided  = 0;
   double edge_worst = 0.0;
+  double cut_worst  = 0.0;
+  int    past_end   = 0;
+  int    held       = 0;
   for (int seed = 1; seed <= c.seeds; ++seed) {
     Model model(c, uint64_t(seed));
     Stats s = model.run();
@@ -614,17 +668,29 @@ int main(int argc, char** argv) {
     inward += s.inward;
     one_sided += s.one_sided;
     edge_worst = std::max(edge_worst, s.edge_worst);
+    cut_worst  = std::max(cut_worst, s.cut_worst);
+    past_end += s.past_end;
+    held += s.held;
   }
   if (one_sided > 0) {
     std::printf("thresholds within D of a range end: %ld samples, mean offset toward mid-range "
                 "%.2f codes, largest error %.2f\n", one_sided, inward / one_sided, edge_worst);
   }
-  bool pass = !c.ends || edge_worst <= c.limit;
+  if (c.cut) {
+    std::printf("thresholds against their centres clipped to the DAC range: largest error %.2f, "
+                "%d of %d past an end held at the limit\n", cut_worst, held, past_end);
+  }
+  bool judge_all = !c.ends && !c.cut;
+  bool pass      = (!c.ends || edge_worst <= c.limit) &&
+              (!c.cut || (cut_worst <= c.limit && held == past_end));
   for (int p = 0; p < 4; ++p) {
     std::printf("%-12s largest error %.2f\n", names[p], worst[p]);
-    pass &= c.ends || worst[p] <= c.limit;
+    pass &= !judge_all || worst[p] <= c.limit;
   }
+  const char* scope = c.cut    ? " for the thresholds at cut edges"
+                      : c.ends ? " for the thresholds within D of a range end"
+                               : "";
   std::printf("%s: %d seeds, %ld updates, limit %d%s\n", pass ? "pass" : "fail", c.seeds, updates,
-              c.limit, c.ends ? " for the thresholds within D of a range end" : "");
+              c.limit, scope);
   return pass ? 0 : 1;
 }
