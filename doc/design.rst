@@ -336,6 +336,17 @@ centre had moved by that margin, so the setting wandered by more than three
 steps before it was pulled back. The trained value for RANGE is the midpoint
 of the edges.
 
+An edge on the end of its range (threshold 0 or 127, read phase 0 or 5,183,
+write phase 0 or 1,023) marks where the sweep stopped and not where the eye
+closes, so half the measured width undersizes the eye. When exactly one edge
+lies on its range end, D is the distance from the live value to the other
+edge plus D_MARGIN, if that is more than half the width plus D_MARGIN. The
+one-sided points that form the first reference then lie D_MARGIN outside
+the uncut edge, in the error slope, where half the cut width would put them
+inside the eye with a sum of zero. The rule is applied in the point unit, so
+every parameter takes it. D follows the live value there, but a one-sided
+reference keeps the D at which it was summed, as described below.
+
 A side closer to its range end than D is not probed, because a symmetric clip
 would put both points inside the eye and vote nothing. Both probe points then
 go to the other side, and their sum of eight bursts is compared with a
@@ -359,6 +370,12 @@ of D_MARGIN, a clear TRACK.ENABLE and new edges. A retrain grant drops it,
 because the alarm behind a retrain may come from a changed eye. A parameter
 without a reference takes its first one-sided sum as the reference and casts
 no vote, and after a retrain that sum is taken at the trained setting.
+A reference of two or less can only vote toward the rail, because a vote
+away from it needs a sum more than two below the reference. The error slope
+just outside an edge is shallow, so the first sum can be that small even
+D_MARGIN outside an uncut edge. Such a lane follows an eye that drifts into
+its range end but not one that drifts back toward mid-range, until a retrain
+drops the reference.
 
 A vote at the trained eye edge against PASS_TOL cannot stand in for the
 reference. Four bursts at the trained edge mostly pass, and they fail as
@@ -370,6 +387,16 @@ middle of the range on average and at most 2.51 codes from the centre,
 against 0.90 and 4.73 codes when every pair feeds the reference, a reference
 is cleared by a TRACK change and a parameter without one votes at its
 trained edge.
+
+With the thresholds restored at eyes centred at codes 123.5 and 4.5, whose
+sweeps stop at the DAC ends, and drifting into the ends at one code per
+20,000 clocks (``make -f dv/unit/dft/dft.mk dft-model-cut``), the model
+keeps every threshold within 2.50 codes of its centre clipped to 0 to 127,
+and all 288 thresholds whose centre passed an end are held at the limit.
+With D sized from half the cut width, the error reaches 4.00 codes and 120
+of the 288 reach the limit. When the same eyes drift toward mid-range
+instead (the same target with ``DFT_ARGS=inward=1``), neither rule follows
+them, with errors of 9.50 and 7.50 codes.
 
 The edges come from the last training run of each step. For a lane and
 parameter whose step has not run since reset, the edges written to the EDGE

@@ -595,12 +595,15 @@ ENABLE      Cleared: the tracker takes no further refresh gap. A gap in use
 HYSTERESIS  The votes are kept and counted toward the new level, a count
             past a lowered level being cut to that level less one. Steps not
             yet written are kept.
-D_MARGIN    The probe distance D of the pairs is sized anew. A reference that
-            one-sided probes are compared with keeps the D it was summed at,
-            and their points stay at that D until a pair at the new D that
-            casts no vote replaces it. No reference is taken from clock
-            *a* + 4 up to the first gap started in clock *a* + 4 or later.
-            The votes and references are kept.
+D_MARGIN    The probe distance D is sized anew. D is half the width between
+            the parameter's edges (section 9.6) plus D_MARGIN. Where exactly
+            one edge lies on the end of its range, D is the distance from the
+            live setting to the other edge plus D_MARGIN, if that is larger.
+            A reference that one-sided probes are compared with keeps the D
+            it was summed at, and their points stay at that D until a pair
+            at the new D that casts no vote replaces it. No reference is
+            taken from clock *a* + 4 up to the first gap started in clock
+            *a* + 4 or later. The votes and references are kept.
 D_FLOOR     The limit flag is judged at the new floor from the next probe. The
             votes and references are kept.
 RANGE       No setting is moved by the change. A setting that lies outside its
@@ -926,7 +929,8 @@ Bit  Name          Cause
 3    UPD_TIMEOUT   A PHY-update request had no grant within RESP_TIMEOUT
 4    UPD_DEADLINE  A window reached WIN_DEADLINE with a lane busy
 5    CLAMP         A tracker shadow step was clamped at a range limit
-6    LIMIT         A tracker probe reached its floor near a range end
+6    LIMIT         At a probe, a tracked setting lay closer than D_FLOOR to an
+                   end of its range, or D reached past both ends, and is held
 7    ALARM         A monitor alarm was raised
 8    ESCALATION    Retrain escalation stopped at RETRAIN_LIMIT
 9    EYE_DONE      An eye scan completed
