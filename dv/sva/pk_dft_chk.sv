@@ -533,6 +533,10 @@ module pk_dft_point_chk #(
   // --------------------------------------------------------------------------
   // Probe distance
   // --------------------------------------------------------------------------
+  // The terms below are formed from the inputs of this clock, which must
+  // also match those of the clock before
+  wire steady = settled && (inputs == inputs_q);
+
   int range_end;
   int value;
   int low;
@@ -565,21 +569,21 @@ module pk_dft_point_chk #(
   // reaches D_MARGIN past the other edge from the live value, or half the
   // width past the live value where that is further.
   a_dist_rule: assert property (
-    settled && has_sel && high >= low |-> int'(dist_s2) == reach);
+    steady && has_sel && high >= low |-> int'(dist_s2) == reach);
 
   // A one-sided sum that becomes the reference is taken at least D_MARGIN
   // outside the uncut edge, in the error slope
   a_first_side_cut_hi: assert property (
-    settled && cut_hi && !cut_lo && value >= low && mode_d == PK_DFT_MODE_EDGE_LO && !by_ref_d
+    steady && cut_hi && !cut_lo && value >= low && mode_d == PK_DFT_MODE_EDGE_LO && !by_ref_d
     |-> int'(plus_d) <= low - margin);
 
   a_first_side_cut_lo: assert property (
-    settled && cut_lo && !cut_hi && value <= high && mode_d == PK_DFT_MODE_EDGE_HI && !by_ref_d
+    steady && cut_lo && !cut_hi && value <= high && mode_d == PK_DFT_MODE_EDGE_HI && !by_ref_d
     |-> int'(minus_d) >= high + margin);
 
   // A setting on its range end is held at the limit unless D_FLOOR is zero
   a_limit_at_end: assert property (
-    settled && (mode_d != PK_DFT_MODE_NONE) && (cfg_trk_floor != 4'd0) &&
+    steady && (mode_d != PK_DFT_MODE_NONE) && (cfg_trk_floor != 4'd0) &&
     (value == 0 || value == range_end) |-> mode_d == PK_DFT_MODE_LIMIT);
 
   a_pair_plus_above: assert property (
