@@ -248,6 +248,12 @@ module pk_thr (
   reg  [       7:0] len_lo;
   reg  [       7:0] span_up;
   reg  [       7:0] span_lo;
+  reg  [      DW:0] nominal_sum_up;
+  reg  [      DW:0] nominal_diff_lo;
+  reg  [    DW-1:0] nominal_up;
+  reg  [    DW-1:0] nominal_lo;
+  reg               offset_ok_up;
+  reg               offset_ok_lo;
   reg  [RXL*DW-1:0] up_mid_q;
   reg  [RXL*DW-1:0] lo_mid_q;
 
@@ -257,12 +263,12 @@ module pk_thr (
   // The centre is the midpoint of the slicer's two crossings, each known to
   // half a code, rounded to the nearest code. In quarter codes the low
   // crossing is 4 lo - 3 + 2 lo_half and the high crossing 4 hi + 3 -
-  // 2 hi_half, which gives the sums below. A crossing cut off by the end of
-  // the code range is replaced by the other crossing and half the width
-  // between the crossings of the lane's other slicer, whose eye spans the
-  // same level step. Without either, or with a crossing run shorter than the
-  // error-free run (PASS_TOL above the crossing level), the error-free run's
-  // middle is used.
+  // 2 hi_half, which gives the sums below. A slicer whose crossing run is
+  // cut off by the end of the code range is set HALF_LEVEL from its offset
+  // code, which sits on the middle level at the inner edge of both eyes.
+  // Without a valid offset the other crossing and half the crossing width
+  // of the lane's other slicer are used. The error-free run's middle is the
+  // last resort, and also serves when PASS_TOL lies above the crossing level.
   function automatic [DW-1:0] centre;
     input [DW-1:0] free_mid;
     input [7:0] free_len;
@@ -279,6 +285,8 @@ module pk_thr (
     input other_top;
     input other_lo_half;
     input other_hi_half;
+    input [DW-1:0] nominal;
+    input nominal_ok;
     // The low bits only round the sums
     /* verilator lint_off UNUSEDSIGNAL */
     reg [9:0] both;
@@ -289,10 +297,12 @@ module pk_thr (
     reg [9:0] span2;
     reg [9:0] other_halves;
     reg       own_bottom;
+    reg       own_cut;
     reg       own_ok;
     reg       other_ok;
     begin
       own_bottom = (own_lo == {DW{1'b0}});
+      own_cut = (own_len != 8'd0) && (own_top || own_bottom);
       own_ok = (own_len != 8'd0) && (own_len >= free_len);
       other_ok = (other_len != 8'd0) && !other_top && (other_lo != {DW{1'b0}});
 
@@ -312,6 +322,8 @@ module pk_thr (
       centre = free_mid;
       if (own_ok && !own_top && !own_bottom) begin
         centre = both[8:2] - {{(DW - 1) {1'b0}}, (both[1:0] == 2'd0) && !own_heavy};
+      end else if (own_cut && nominal_ok) begin
+        centre = nominal;
       end else if (own_ok && other_ok && own_top && !own_bottom) begin
         centre = from_lo[9] ? DAC_MAX :
             from_lo[8:2] - {{(DW - 1) {1'b0}}, (from_lo[1:0] == 2'd0) && from_lo[2]};
@@ -346,6 +358,14 @@ module pk_thr (
       ofs_thu[l*DW+:DW] = sum_up[DW] ? DAC_MAX : sum_up[DW-1:0];
       ofs_thl[l*DW+:DW] = diff_lo[DW] ? {DW{1'b0}} : diff_lo[DW-1:0];
 
+      // Centres from the stored offsets, for crossing runs cut by a range end
+      nominal_sum_up = {1'b0, thr_off_up[l*DW+:DW]} + {1'b0, cfg_half_level};
+      nominal_diff_lo = {1'b0, thr_off_lo[l*DW+:DW]} - {1'b0, cfg_half_level};
+      nominal_up = nominal_sum_up[DW] ? DAC_MAX : nominal_sum_up[DW-1:0];
+      nominal_lo = nominal_diff_lo[DW] ? {DW{1'b0}} : nominal_diff_lo[DW-1:0];
+      offset_ok_up = (thr_off_up[l*DW+:DW] != {DW{1'b0}}) && (thr_off_up[l*DW+:DW] != DAC_MAX);
+      offset_ok_lo = (thr_off_lo[l*DW+:DW] != {DW{1'b0}}) && (thr_off_lo[l*DW+:DW] != DAC_MAX);
+
       // Longest runs, their last codes and centres
       len_up = run_up_len[l*8+:8];
       len_lo = run_lo_len[l*8+:8];
@@ -368,7 +388,9 @@ module pk_thr (
         cross_lo_len[l*8+:8],
         cross_lo_top[l],
         cross_lo_lo_half[l],
-        cross_lo_hi_half[l]
+        cross_lo_hi_half[l],
+        nominal_up,
+        offset_ok_up
       );
       lo_mid[l*DW+:DW] = centre(
         run_lo_lo[l*DW+:DW] + span_lo[DW:1],
@@ -385,7 +407,9 @@ module pk_thr (
         cross_up_len[l*8+:8],
         cross_up_top[l],
         cross_up_lo_half[l],
-        cross_up_hi_half[l]
+        cross_up_hi_half[l],
+        nominal_lo,
+        offset_ok_lo
       );
       sweep_pass[l] = (len_up >= width_min) && (len_lo >= width_min);
     end
