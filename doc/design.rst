@@ -471,6 +471,15 @@ baselines until the next tracked gap. The references are kept.
 3.5 Threshold calibration
 -------------------------
 
+The offset step forces the termination of every lane in training and
+searches each slicer's code by successive approximation, in seven trials of
+640 samples. A trial bit is kept when the slicer reads the undriven middle
+level high in at least half of the samples, so the result is the highest
+code at or below the middle level. It is stored as the slicer's OFFSET. A
+search that ends at code 0 or 127 fails the lane, and every passing lane is
+loaded with OFFSET + HALF_LEVEL (upper) and OFFSET - HALF_LEVEL (lower),
+saturated at the range ends.
+
 The threshold step moves both slicers of every lane in training to the same
 code, from 0 to 127, and reads BURSTS_PER_POINT RDTR bursts at each code. For
 every slicer the step keeps two runs of codes. The error-free run holds the
@@ -481,20 +490,47 @@ lies near the middle of the one level that fails at each edge of the eye. Both
 edges of the crossing run move with the bulk of that level's samples, not with
 its rarest patterns, so noise moves them by a fraction of a code.
 
-The trained code is the midpoint of the two crossings, each placed to half a
-code. An edge lies between a failing and a passing code, and its crossing is
-taken in the half nearer the passing code when the two codes' error counts
-add up to more than twice the crossing level. The midpoint is rounded to the
-nearest code. A midpoint exactly between two codes is moved away from the
-edge whose two counts have the larger sum, because with error curves of equal
-slope that edge's crossing lies further toward the passing codes.
+The trained code of a slicer is given by the first rule in the table below
+that applies. A crossing run is cut when it reaches code 0 or code 127, and
+an OFFSET is valid when it is neither 0 nor 127.
 
-A crossing run that reaches code 127 or code 0 has lost that edge. The other
-edge is then used with half the crossing width of the lane's other slicer,
-since both eyes span one level step, and a midpoint between two codes goes to
-the even code. The error-free run's middle is used when neither is
-available, and when PASS_TOL puts the error-free level above the crossing
-level. The centres are registered one clock before they are loaded.
+====  ==========================================  ==================================
+Rule  Condition                                   Trained code
+====  ==========================================  ==================================
+1     Crossing run not cut and at least as long   Midpoint of the two crossings
+      as the error-free run
+2     Crossing run cut, OFFSET valid              OFFSET + HALF_LEVEL (upper),
+                                                  OFFSET - HALF_LEVEL (lower)
+3     Crossing run cut and at least as long as    Inner crossing moved inward by
+      the error-free run, the other slicer's      half the other slicer's crossing
+      crossing run neither cut nor empty          width
+4     None of the above                           Middle of the error-free run
+====  ==========================================  ==================================
+
+In rule 1 each crossing is placed to half a code. An edge lies between a
+failing and a passing code, and its crossing is taken in the half nearer the
+passing code when the two codes' error counts add up to more than twice the
+crossing level. The midpoint is rounded to the nearest code. A midpoint
+exactly between two codes is moved away from the edge whose two counts have
+the larger sum, because with error curves of equal slope that edge's
+crossing lies further toward the passing codes. Rule 1 comes first because
+it measures the lane's own level spacing.
+
+Only the outer crossing of a slicer can be cut. With offsets within 20 codes
+the middle level lies between codes 44 and 84, while the +1 level passes
+code 127 for an upper offset below -15 codes and the -1 level passes code 0
+for a lower offset above +16 codes. The middle level is the inner edge of
+both eyes, so OFFSET plus or minus the nominal half level spacing is the
+centre. OFFSET is measured on an undriven lane and is not moved by the noise
+tails or by the ISI at the read phase of the step, which narrows the other
+slicer's crossing width in rule 3. Because OFFSET is the code at or below the
+middle level, rule 2 places a threshold up to one code below its centre.
+
+OFFSET keeps the result of the last offset step and is zero after reset.
+A retrain that starts after the offset step following a restore therefore
+uses rule 3 or 4 for a cut crossing run. In rule 3 a result exactly between
+two codes goes to the even code. The centres are registered one clock before
+they are loaded.
 
 3.6 Timing training
 -------------------

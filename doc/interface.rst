@@ -958,6 +958,15 @@ edges is not tracked. To restore a slice so that it tracks, software writes
 the EDGE registers read out after training along with RESTORE_RX, RESTORE_TX
 and RESTORE_GATE, and then sets RESTORE_START.
 
+OFFSET holds, for each slicer, the highest code at which the slicer reads
+its terminated, undriven lane high in at least half of its samples, as found
+by the last offset step (step 2). It reads zero after reset until that step
+has run. Every lane that passes the offset step is loaded with OFFSET +
+HALF_LEVEL and OFFSET - HALF_LEVEL, saturated at 0 and 127, as its upper and
+lower thresholds. Where the threshold step (step 5) finds a slicer's outer
+eye edge beyond code 0 or 127, it trains that slicer to the same value,
+provided its OFFSET is neither 0 nor 127.
+
 A write to SHADOW_RX or SHADOW_TX sets a lane's shadow. UPDATE_REQ then asks
 for a tracking window that swaps it in. EYE_START asks for an eye-scan window
 (type 2), as section 9.7 describes.
