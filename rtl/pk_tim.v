@@ -99,7 +99,7 @@ module pk_tim (
   localparam integer SETTLE_MARGIN = 3;
   // Busy bits can follow the issue clock by this much
   localparam integer BUSY_LAG = 3;
-  // Results reach the run trackers and their edge registers in this time
+  // Point results reach the pass flags and the error-free runs in this time
   localparam integer TRACK_LAG = 4;
   // Idle clocks before a step starts, longer than the results pipeline
   localparam [3:0] QUIET_LAST = 4'd7;
@@ -205,6 +205,20 @@ module pk_tim (
   wire [BURST_W-1:0] read_bursts = (stage == STG_DETECT) ? {{(BURST_W - 1) {1'b0}}, 1'b1} :
       (stage == STG_FLUSH) ? FIFO_BURSTS : tx_stage ? tx_bursts : bursts;
 
+  // Crossing level, one eighth of the symbols of a point. It is registered
+  // because it reaches every lane's compares, and a stage's first results
+  // come long after the stage changes.
+  wire [BURST_W-1:0] level_bursts = tx_stage ? tx_bursts : bursts;
+  reg [7:0] cross_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_level <= 8'd0;
+    end else begin
+      cross_level <= {2'd0, level_bursts, 2'b00} + {4'd0, level_bursts};
+    end
+  end
+
   // Clocks from a code change to the next command
   wire [6:0] settle_sum = {3'd0, cfg_settle} + MARGIN_ADD;
   wire [6:0] rd_path = {3'd0, cfg_cmd_delay} + {2'd0, cfg_rl};
@@ -215,15 +229,24 @@ module pk_tim (
   // ==========================================================================
   // Lane results
   // ==========================================================================
-  wire               lane_clear = (state == ST_INIT) || (state == ST_END && stage == STG_COARSE) ||
+  wire [RXL-1:0] settled;
+  reg settled_all;
+
+  // A sweep ends once its last point has passed every lane's pipeline. The
+  // flag is registered to keep the lanes' AND off the clear and phase paths.
+  // Its lag of one clock is safe because the last point's results enter the
+  // lane pipelines several clocks before the step reaches ST_END.
+  wire end_go = (state == ST_END) && settled_all;
+  wire lane_clear = (state == ST_INIT) || (end_go && stage == STG_COARSE) ||
       (state == ST_TRACK && stage == STG_FLUSH);
   wire res_take = pat_res_valid && (state == ST_READ || state == ST_RESULT);
   wire res_last = (res_count == res_expect - 1'b1);
   wire [RXL-1:0] point_pass;
   wire [RXL*IDX_W-1:0] best_len;
-  wire [RXL*IDX_W-1:0] first_idx;
   wire [RXL*IDX_W-1:0] mid_idx;
-  wire [RXL*IDX_W-1:0] last_idx;
+  wire [RXL*PH_W-1:0] centre;
+  wire [RXL*PH_W-1:0] edge_lo;
+  wire [RXL*PH_W-1:0] edge_hi;
   wire [RXL-1:0] run_seen;
   wire [RXL-1:0] run_wide;
 
@@ -231,19 +254,24 @@ module pk_tim (
   generate
     for (l = 0; l < RXL; l = l + 1) begin : g_lane
       pk_tim_lane u_lane (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .clear     (lane_clear),
-          .res_valid (res_take),
-          .res_last  (res_last),
-          .res_err   (pat_res_sym_err[PK_ERRCNT_W*l+:PK_ERRCNT_W]),
-          .pass_tol  (cfg_pass_tol),
-          .point_idx (point_idx),
-          .point_pass(point_pass[l]),
-          .best_len  (best_len[IDX_W*l+:IDX_W]),
-          .first_idx (first_idx[IDX_W*l+:IDX_W]),
-          .mid_idx   (mid_idx[IDX_W*l+:IDX_W]),
-          .last_idx  (last_idx[IDX_W*l+:IDX_W])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .clear      (lane_clear),
+          .res_valid  (res_take),
+          .res_last   (res_last),
+          .res_err    (pat_res_sym_err[PK_ERRCNT_W*l+:PK_ERRCNT_W]),
+          .pass_tol   (cfg_pass_tol),
+          .cross_level(cross_level),
+          .point_idx  (point_idx),
+          .sweep_lo   (sweep_lo[PH_W*l+:PH_W]),
+          .phase_max  (phase_max),
+          .point_pass (point_pass[l]),
+          .best_len   (best_len[IDX_W*l+:IDX_W]),
+          .mid_idx    (mid_idx[IDX_W*l+:IDX_W]),
+          .settled    (settled[l]),
+          .centre     (centre[PH_W*l+:PH_W]),
+          .edge_lo    (edge_lo[PH_W*l+:PH_W]),
+          .edge_hi    (edge_hi[PH_W*l+:PH_W])
       );
 
       assign run_seen[l] = (best_len[IDX_W*l+:IDX_W] != {IDX_W{1'b0}});
@@ -251,6 +279,14 @@ module pk_tim (
           (best_len[IDX_W*l+:IDX_W] >= {{(IDX_W - 8) {1'b0}}, cfg_min_width});
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_all <= 1'b0;
+    end else begin
+      settled_all <= (settled == {RXL{1'b1}});
+    end
+  end
 
   // ==========================================================================
   // Burst start search
@@ -519,17 +555,19 @@ module pk_tim (
         end
 
         ST_END: begin
-          if (stage == STG_COARSE) begin
-            state           <= ST_WAIT;
-            stage           <= STG_FINE;
-            wait_cnt        <= settle_wr;
-            point_idx       <= {IDX_W{1'b0}};
-            points          <= (cfg_wr_span == 10'd0) ? 10'd1 : cfg_wr_span;
-            lanes           <= lanes & run_seen;
-            tim_prb_txph_en <= lanes[DQL-1:0] & run_seen[DQL-1:0];
-          end else begin
-            state <= ST_FINISH;
-            found <= lanes & run_wide;
+          if (end_go) begin
+            if (stage == STG_COARSE) begin
+              state           <= ST_WAIT;
+              stage           <= STG_FINE;
+              wait_cnt        <= settle_wr;
+              point_idx       <= {IDX_W{1'b0}};
+              points          <= (cfg_wr_span == 10'd0) ? 10'd1 : cfg_wr_span;
+              lanes           <= lanes & run_seen;
+              tim_prb_txph_en <= lanes[DQL-1:0] & run_seen[DQL-1:0];
+            end else begin
+              state <= ST_FINISH;
+              found <= lanes & run_wide;
+            end
           end
         end
 
@@ -561,45 +599,34 @@ module pk_tim (
   end
 
   // ==========================================================================
-  // Run centre and edges as phases
-  // ==========================================================================
-  wire [RXL*PH_W-1:0] centre;
-  wire [RXL*PH_W-1:0] edge_lo;
-  wire [RXL*PH_W-1:0] edge_hi;
-
-  generate
-    for (l = 0; l < RXL; l = l + 1) begin : g_edge
-      assign centre[PH_W*l+:PH_W] = sat_add(
-          sweep_lo[PH_W*l+:PH_W], widen(mid_idx[IDX_W*l+:IDX_W]), phase_max
-      );
-      assign edge_lo[PH_W*l+:PH_W] = run_seen[l] ? sat_add(
-          sweep_lo[PH_W*l+:PH_W], widen(first_idx[IDX_W*l+:IDX_W]), phase_max
-      ) : {PH_W{1'b0}};
-      assign edge_hi[PH_W*l+:PH_W] = run_seen[l] ? sat_add(
-          sweep_lo[PH_W*l+:PH_W], widen(last_idx[IDX_W*l+:IDX_W]), phase_max
-      ) : {PH_W{1'b0}};
-    end
-  endgenerate
-
-  // ==========================================================================
   // Lane phases
   // ==========================================================================
   // Every write below happens in a state that follows a busy check of the
-  // lanes, so a probe never moves under a burst.
+  // lanes, so a probe never moves under a burst. An abort is not decoded
+  // here, to keep the abort input off the enables of every phase register.
+  // The probes are dropped in the clock of the abort, and every step sets
+  // its phases afresh.
   integer p;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase    <= {RXL{PK_RXPH_RESET}};
       sweep_lo <= {RXL * PH_W{1'b0}};
-    end else if (!quit) begin
+    end else begin
       for (p = 0; p < RXL; p = p + 1) begin
         case (state)
+          // The read sweep's start is taken from the live phase while the
+          // pattern mode is set, to keep the subtracter off the path from the
+          // live phase input to the phase. Live settings hold between steps.
+          ST_MODE: begin
+            if (kind == KIND_READ) begin
+              sweep_lo[PH_W*p+:PH_W] <= sat_sub(upd_live_rxph[PH_W*p+:PH_W], half_span);
+            end
+          end
           ST_INIT: begin
             if (kind == KIND_GATE) begin
               phase[PH_W*p+:PH_W] <= {DETECT_POS[PK_POS_W-1:0], COARSE_PI[5:0]};
             end else if (kind == KIND_READ) begin
-              phase[PH_W*p+:PH_W]    <= sat_sub(upd_live_rxph[PH_W*p+:PH_W], half_span);
-              sweep_lo[PH_W*p+:PH_W] <= sat_sub(upd_live_rxph[PH_W*p+:PH_W], half_span);
+              phase[PH_W*p+:PH_W] <= sweep_lo[PH_W*p+:PH_W];
             end else begin
               phase[PH_W*p+:PH_W]    <= {PH_W{1'b0}};
               sweep_lo[PH_W*p+:PH_W] <= {PH_W{1'b0}};
@@ -621,14 +648,14 @@ module pk_tim (
             end
           end
           ST_END: begin
-            if (stage == STG_COARSE) begin
+            if (end_go && stage == STG_COARSE) begin
               phase[PH_W*p+:PH_W] <= sat_sub(
                   widen(mid_idx[IDX_W*p+:IDX_W]) << COARSE_TX_LOG2, half_span
               );
               sweep_lo[PH_W*p+:PH_W] <= sat_sub(
                   widen(mid_idx[IDX_W*p+:IDX_W]) << COARSE_TX_LOG2, half_span
               );
-            end else if (run_wide[p]) begin
+            end else if (end_go && run_wide[p]) begin
               phase[PH_W*p+:PH_W] <= centre[PH_W*p+:PH_W];
             end
           end
@@ -649,17 +676,19 @@ module pk_tim (
       tim_edge_rx_hi <= {RXL * PH_W{1'b0}};
       tim_edge_tx_lo <= {DQL * PK_TXPH_W{1'b0}};
       tim_edge_tx_hi <= {DQL * PK_TXPH_W{1'b0}};
-    end else if (state == ST_END && !quit) begin
+    end else if (end_go && !quit) begin
       for (q = 0; q < RXL; q = q + 1) begin
         if (lanes[q] && stage == STG_READ) begin
-          tim_edge_rx_lo[PH_W*q+:PH_W] <= edge_lo[PH_W*q+:PH_W];
-          tim_edge_rx_hi[PH_W*q+:PH_W] <= edge_hi[PH_W*q+:PH_W];
+          tim_edge_rx_lo[PH_W*q+:PH_W] <= run_seen[q] ? edge_lo[PH_W*q+:PH_W] : {PH_W{1'b0}};
+          tim_edge_rx_hi[PH_W*q+:PH_W] <= run_seen[q] ? edge_hi[PH_W*q+:PH_W] : {PH_W{1'b0}};
         end
       end
       for (q = 0; q < DQL; q = q + 1) begin
         if (lanes[q] && stage == STG_FINE) begin
-          tim_edge_tx_lo[PK_TXPH_W*q+:PK_TXPH_W] <= edge_lo[PH_W*q+:PK_TXPH_W];
-          tim_edge_tx_hi[PK_TXPH_W*q+:PK_TXPH_W] <= edge_hi[PH_W*q+:PK_TXPH_W];
+          tim_edge_tx_lo[PK_TXPH_W*q+:PK_TXPH_W] <= run_seen[q] ?
+              edge_lo[PH_W*q+:PK_TXPH_W] : {PK_TXPH_W{1'b0}};
+          tim_edge_tx_hi[PK_TXPH_W*q+:PK_TXPH_W] <= run_seen[q] ?
+              edge_hi[PH_W*q+:PK_TXPH_W] : {PK_TXPH_W{1'b0}};
         end
       end
     end

@@ -30,7 +30,17 @@ module pk_tim_chk (
     input logic [ 15:0] tim_prb_txph_en,
     input logic [  5:0] tim_prb_gate,
     input logic         tim_prb_gate_en,
-    input logic         tim_ld
+    input logic         tim_ld,
+    input logic [  3:0] state,
+    input logic [  2:0] stage,
+    input logic [ 17:0] lanes,
+    input logic         end_go,
+    input logic [ 17:0] settled,
+    input logic [ 12:0] phase_max,
+    input logic [179:0] best_len,
+    input logic [233:0] centre,
+    input logic [233:0] edge_lo,
+    input logic [233:0] edge_hi
 );
 
 `include "pk_defs.vh"
@@ -41,6 +51,11 @@ module pk_tim_chk (
   localparam int TW = PK_TXPH_W;
   // Kept equal to the margin of the unit
   localparam int SETTLE_MARGIN = 3;
+  // Kept equal to the unit's encodings and lane pipeline
+  localparam logic [3:0] ST_END = 4'd10;
+  localparam logic [2:0] STG_READ = 3'd2;
+  localparam logic [2:0] STG_FINE = 3'd4;
+  localparam int END_WAIT_MAX = 6;
 
   // A step runs from an owned start to its done, an abort or loss of ownership
   logic active_q;
@@ -214,6 +229,38 @@ module pk_tim_chk (
       tim_ld |-> active_q && (tim_prb_rxph_en & ~seq_lanes) == '0 &&
       (tim_prb_txph_en & ~seq_lanes[DQL-1:0]) == '0);
 
+  // --------------------------------------------------------------------------
+  // Sweep results
+  // --------------------------------------------------------------------------
+  // A sweep waits at its end only for the lane pipelines
+  a_end_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_END && !quit_window |-> ##[0:END_WAIT_MAX] end_go || seq_abort || !own);
+
+  a_end_after_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_go |-> settled == '1);
+
+  // The edges keep the passing run's width about the trained phase, so their
+  // midpoint rounded down is the phase, unless a phase limit cuts them.
+  for (genvar l = 0; l < RXL; l++) begin : g_edges
+    wire [ 9:0] width = best_len[10*l+:10];
+    wire [12:0] lo = edge_lo[PW*l+:PW];
+    wire [12:0] mid = centre[PW*l+:PW];
+    wire [12:0] hi = edge_hi[PW*l+:PW];
+    wire        result = end_go && lanes[l] && width != '0 &&
+        (stage == STG_READ || (stage == STG_FINE && l < DQL));
+
+    a_edges_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result |-> lo <= mid && mid <= hi && hi <= phase_max);
+
+    a_edges_width :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result && lo != '0 && hi != phase_max |->
+        int'(hi) - int'(lo) + 1 == int'(width) && int'(mid) - int'(lo) == (int'(width) - 1) / 2);
+  end
+
   a_probes_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       !active_q && !$past(active_q) |->
@@ -249,5 +296,46 @@ bind pk_tim pk_tim_chk u_pk_tim_chk (
     .tim_prb_txph_en(tim_prb_txph_en),
     .tim_prb_gate   (tim_prb_gate),
     .tim_prb_gate_en(tim_prb_gate_en),
-    .tim_ld         (tim_ld)
+    .tim_ld         (tim_ld),
+    .state          (state),
+    .stage          (stage),
+    .lanes          (lanes),
+    .end_go         (end_go),
+    .settled        (settled),
+    .phase_max      (phase_max),
+    .best_len       (best_len),
+    .centre         (centre),
+    .edge_lo        (edge_lo),
+    .edge_hi        (edge_hi)
+);
+
+// ============================================================================
+// Lane runs and crossing centre
+// ============================================================================
+module pk_tim_lane_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       clear,
+    input logic [9:0] cross_lo,
+    input logic [9:0] cross_hi,
+    input logic [9:0] cross_mid,
+    input logic       cross_use
+);
+
+  // The crossing centre is rounded inside its run
+  a_cross_mid_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cross_use && !$past(clear) |->
+      cross_mid >= $past(cross_lo) && cross_mid <= $past(cross_hi));
+
+endmodule
+
+bind pk_tim_lane pk_tim_lane_chk u_pk_tim_lane_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .cross_lo (cross_lo),
+    .cross_hi (cross_hi),
+    .cross_mid(cross_mid),
+    .cross_use(cross_use)
 );
