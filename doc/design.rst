@@ -499,6 +499,51 @@ level. The centres are registered one clock before they are loaded.
 3.6 Timing training
 -------------------
 
+The read-phase steps sweep every lane in training over READ_SPAN phases
+centred on its live phase and read BURSTS_PER_POINT RDTR bursts at each
+point. The write-phase step first sweeps the whole write-phase range in
+steps of 16, and then sweeps WRITE_SPAN phases centred on the middle of the
+passing run that the coarse sweep found. Each point of the write phase
+writes min(BURSTS_PER_POINT, 8) WRTR bursts into the DRAM's training FIFO and
+reads them back. Every lane keeps two runs of points from each sweep, as the
+table below lists. Of equally long runs the first is kept.
+
+==========  =============================================  =================================
+Run         Points                                         Use
+==========  =============================================  =================================
+Error-free  At most PASS_TOL errors                        Pass at MIN_WIDTH, edge width,
+                                                           fallback centre
+Crossing    At most one eighth of the symbols probed       Trained phase
+            (5 errors per burst)
+==========  =============================================  =================================
+
+The ends of the error-free run move with the rarest failing patterns, so
+their spread grows with the noise. At one eighth of the symbols the count of
+a point lies on the steep rise at each edge of the eye, so the ends of the
+crossing run move with the bulk of the first patterns to fail. Each edge of
+the crossing run lies between a passing and a failing point, whose counts p
+and f are taken as joined by a straight line. The crossing is placed
+(2q + 1)/8 of a step from the passing point, where q is the number of the
+sums f + 3p, f + p and 3f + p that lie below four, two and four times the
+level, so no divide is needed. The trained phase is the midpoint of the two
+crossings, rounded to the nearest step, and a midpoint exactly between two
+steps goes to the higher one.
+
+A crossing run that starts at the first point or ends at the last point of
+the sweep has lost an edge. The trained phase is then the middle of the
+error-free run, rounded down, as it is when PASS_TOL is at or above the
+crossing level.
+
+The edges that the step writes for the drift tracker keep the width of the
+error-free run and are placed about the trained phase, so that D keeps its
+meaning and the midpoint of the edges is the trained phase. Each lane
+registers the pair sums, the crossing fraction, the run update, the centre
+select, the centre and the edges in turn, and the step leaves the end of a
+sweep only when every lane's pipeline is empty. The start of a read sweep is
+taken from the live phase while the step sets its pattern mode, at least one
+clock before the first phase is loaded from it, which takes the subtracter
+off the path from the live phase input to the phase registers.
+
 Every burst of the timing steps leaves the pins after its command's own
 latency, so a phase change leads the next RDTR by max(0, SETTLE + 3 -
 CMD_DELAY - RL) clocks and the next WRTR by max(0, SETTLE + 3 - CMD_DELAY -

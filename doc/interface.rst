@@ -892,10 +892,10 @@ Offset  Name        Type  Fields
 0x14    PREV_TX     RO    As LIVE_TX
 0x18    RESTORE_RX  RW    As LIVE_RX, loaded by RESTORE_START
 0x1C    RESTORE_TX  RW    As LIVE_TX, loaded by RESTORE_START
-0x20    EDGE_RX     RW    Read eye [12:0] first passing, [28:16] last passing
+0x20    EDGE_RX     RW    Read eye [12:0] low edge, [28:16] high edge
 0x24    EDGE_THR    RW    Upper eye [6:0] low, [14:8] high; lower eye
                           [22:16] low, [30:24] high
-0x28    EDGE_TX     RW    Write eye [9:0] first passing, [25:16] last passing
+0x28    EDGE_TX     RW    Write eye [9:0] low edge, [25:16] high edge
 0x2C    OFFSET      RO    Slicer offset codes, [6:0] upper, [14:8] lower
 0x30    LANE_STAT   RO    [0] pass, [1] dead, [7:4] failing step, [8] clamp,
                           [9] limit, [10] alarm
@@ -954,9 +954,18 @@ The EDGE registers read the eye edges that the drift tracker sizes its probes
 from. For each lane and parameter these are the edges of the last training
 run of its step, or, when that step has not run since reset, the value last
 written to the register. All edges reset to zero, and a lane with zero-width
-edges is not tracked. To restore a slice so that it tracks, software writes
-the EDGE registers read out after training along with RESTORE_RX, RESTORE_TX
-and RESTORE_GATE, and then sets RESTORE_START.
+edges is not tracked.
+
+The read-phase and write-phase edges are placed about the trained phase.
+With *w* the width of the lane's longest run of phases with at most PASS_TOL
+errors, the low edge lies floor((*w* - 1) / 2) steps below the trained phase
+and the high edge *w* - 1 steps above the low edge, each saturated at the
+ends of the phase range. The trained phase is therefore the midpoint of its
+edges, rounded down.
+
+To restore a slice so that it tracks, software writes the EDGE registers read
+out after training along with RESTORE_RX, RESTORE_TX and RESTORE_GATE, and
+then sets RESTORE_START.
 
 A write to SHADOW_RX or SHADOW_TX sets a lane's shadow. UPDATE_REQ then asks
 for a tracking window that swaps it in. EYE_START asks for an eye-scan window
