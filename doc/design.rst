@@ -128,8 +128,8 @@ low. ``X_ld`` loads, for every lane whose probe enable is high, the probe value
 into live, shadow and previous in one clock. Timing training also loads the
 gate delay with ``tim_prb_gate_en``.
 
-The store registers ``aln_busy`` once, and each lane's AFE registers keep
-their value while that copy is high. A probe written on an idle lane reaches
+The store registers ``aln_pin_busy`` once, and each lane's AFE registers
+keep their value while that copy is high. A probe written on an idle lane reaches
 the AFE two clocks after its write. A probe dropped by an abandoned step, or
 by a change of owner, while a controller burst keeps the lane busy reaches
 the AFE only once that burst has ended (interface specification, section 8),
@@ -168,7 +168,9 @@ ends, which is timed against the slice's REFs (section 3.9). The sequencer
 issues its own REF from the clock after such a grant, before the job itself
 starts, and until the job has ended. ``mon_retrain_req`` is high while any
 alarm that may cause a retrain is raised, and ``mon_all_clear`` is the
-all-clear condition of the interface specification, section 5.5.
+all-clear condition of the interface specification, section 5.5. The
+swap waits on ``aln_pin_busy`` (section 3.1) and on the command of its own
+clock, and the window deadline counts from the grant while that wait lasts.
 
 The update controller reports one-clock events on ``upd_evt`` and its retrain
 state on ``upd_retrain_state``, as the two tables below list.
@@ -229,27 +231,36 @@ index *j* + *d*, and symbols past 39 go out in clock *z* + 3, where the next
 burst starts. Symbols that carry no burst are the middle level.
 ``afe_tx_en`` is high in every clock whose word carries a burst symbol.
 
-The busy bits rise in the clock after the issue clock and fall as the table
-below gives. No bit clears early and none is late.
+The unit keeps two busy vectors, both rising in the clock after the issue
+clock. ``aln_busy`` ends when the burst's result has returned, and the codec,
+the engines, the eye scanner, the tracker and the sequencer wait on it.
+``aln_pin_busy`` ends when the AFE codes may change again, two clocks before
+the last held clock of the interface specification, section 8, and the
+update controller and the settings store use it. The table below gives the
+last clock of each. No bit clears early and none is late.
 
-==============  ==========  ============================================
-Command         Lanes       Last busy clock (port clock *c*)
-==============  ==========  ============================================
-RD, RDTR        0 to 17     The later of the frame clock (*c* + GATE)
-                            and the clock after the pin interval (*c* +
-                            RL + 1)
-WR, WRTR        0 to 15     One clock after the last ``afe_tx_sym`` word
-                            of the burst (*c* + WL, or *c* + WL + 1 when
-                            any lane has a delay)
-WR              16, 17      WCRC frame clock
-==============  ==========  ============================================
+==============  ==========  ===================================  ===================================
+Command         Lanes       ``aln_busy`` (port clock *c*)        ``aln_pin_busy``
+==============  ==========  ===================================  ===================================
+RD, RDTR        0 to 17     The later of the frame clock *f*     The later of *c* + RL - 1 and
+                            (*c* + GATE) and *c* + RL + 1        *f* - 5
+WR, WRTR        0 to 15     One clock after the last             As ``aln_busy``
+                            ``afe_tx_sym`` word of the burst
+                            (*c* + WL, or *c* + WL + 1 when any
+                            lane has a delay)
+WR              16, 17      WCRC frame clock *f*                 The later of *c* + WL + WCRCL - 1
+                                                                 and *f* - 5
+==============  ==========  ===================================  ===================================
 
-A read loads its counter with CMD_DELAY + RL + 1 at the issue, and the gate
-line's read tail keeps the lanes busy until the frame, so the later of the
-two ends the span. The pin term decides only while the gate is below RL + 1,
-as it is before the gate step of training. Write CRCs count only to the DRAM port and
-then rely on the gate line's WCRC tail.
-
+A read loads a counter with CMD_DELAY + RL + 1 at the issue, which keeps
+``aln_busy`` while it is not zero and ``aln_pin_busy`` while it is above 2. A
+WR loads one with CMD_DELAY + WL + WCRCL - 1 for the EDC lanes of
+``aln_pin_busy``. The frame terms come from the gate line's tail of each
+kind, which holds the clocks left to the youngest frame, so they follow a
+frame that was pushed back behind an earlier one. ``aln_busy`` keeps a lane's
+bit while the tail is not zero and ``aln_pin_busy`` while it is above 5.
+Write CRCs count for ``aln_busy`` only to the DRAM port and then rely on the
+tail.
 
 3.2 Lane codec
 --------------

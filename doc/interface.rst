@@ -310,8 +310,8 @@ keep the DRAM's own refresh need (section 6.2) across a hand-back, so such
 settings serve only to test the slice.
 
 The slice issues no REF in a tracking window, which blocks traffic for at most
-32 clocks (section 5.3). A controller that needs a REF within that time issues
-it before its grant.
+32 clocks under the condition of section 5.3. A controller that needs a REF
+within that time issues it before its grant.
 
 5 PHY-Update Handshake
 ======================
@@ -326,7 +326,7 @@ The table below lists the types.
 Type  Name        Window
 ====  ==========  ===========================================================
 0     Tracking    Drain, swap of shadow into live, release. At most 32 clocks
-                  of blocked traffic.
+                  of blocked traffic under the condition of section 5.3.
 1     Retrain     Training from the programmed restart step
 2     Eye scan    One eye scan (section 9.7)
 ====  ==========  ===========================================================
@@ -335,8 +335,9 @@ Type  Name        Window
 ---------
 
 A grant is ``dfi_phyupd_ack`` sampled high in a clock in which
-``dfi_phyupd_req`` is high. A grant in the clock in which the response timeout
-expires counts as a grant.
+``dfi_phyupd_req`` is high. A request without a grant is high for exactly
+RESP_TIMEOUT clocks, and an acknowledge sampled in the last of them is a
+grant.
 
 The controller answers within ACK_LATENCY clocks (PHYUPD register, default 4,
 at most 8). It drops ``dfi_phyupd_ack`` within ACK_LATENCY clocks after the
@@ -361,29 +362,41 @@ lane that is not dead differs from live. With it clear, only UPDATE_REQ raises
 one. A request is raised no sooner than MIN_INTERVAL clocks after the last one
 ended, or after ``dfi_init_complete`` rose when there was none, never while a refresh gap is in use, and never between a swap and the
 end of the first refresh gap after it, which verifies the swap. After the
-grant the slice waits until no lane is busy, copies live into previous and
-shadow into live for every lane in one clock *s*, and holds the request for H
-clocks after *s*, where
+grant the slice drains the lanes, copies live into previous and shadow into
+live for every lane in one clock *s*, and holds the request for H clocks
+after *s*, where
 
     H = max(2, SETTLE + 1 - CMD_DELAY - min(RL, WL)).
 
+The swap clock *s* is the first clock after the grant in which no burst
+command (RD, RDTR, WR or WRTR) is issued and no burst command issued before it
+holds the codes of its lanes in clock *s* + 2 or later (section 8). A
+controller command driven on the DFI in clock *t* is issued in clock *t* + 1.
 The AFE outputs change in clock *s* + 2, and a controller command in the
-first clock with the request low reaches its pin after the settle time. The
-traffic blocked by one window, from the controller's last command before the
-acknowledge to its first command after it, is at most 32 clocks. An
+first clock with the request low reaches its pin after the settle time. If
+there is no swap clock up to and including the clock WIN_DEADLINE clocks
+after the grant, the window ends without a swap (section 5.6). An
 acknowledge that falls before the swap ends the window without a swap, as a
-deadline does.
+deadline does. The detailed rules, and the protocol model that checks them,
+are in the Pathankot-PHY Update Protocol, sections 2 to 4.
 
-A lane is busy from the clock in which a command that makes a burst on it
-(RD, RDTR, WR or WRTR) is issued until that burst has left the pins and, for
-a read or a write CRC, has been framed (section 8). A controller command driven on the DFI in clock *t* is issued in
-clock *t* + 1. A WR also keeps both EDC lanes busy until its returned CRC word
-has been compared. The swap is taken in the first clock after the grant in
-which no lane is busy and no burst command is issued. If there is no such
-clock up to and including the clock WIN_DEADLINE clocks after the grant, the
-window ends without a swap (section 5.6). The detailed rules, and the
-protocol model that checks them, are in the Pathankot-PHY Update Protocol,
-sections 2 to 4.
+The traffic blocked by one window is counted from the controller's last
+command before the acknowledge, or from the clock before the request rose if
+that is later, to the first clock in which the request is low. It is at most
+32 clocks when
+
+    CMD_DELAY + D + H <= 31
+
+where D is the largest distance, over the burst commands that the controller
+issues, from a command's DRAM port clock *c* to its last held clock
+(section 8). With a gate of RL + 4 to RL + 6, as training sets it, D is at
+most 19 and the condition holds at every accepted TIMING value with SETTLE
+up to 12. It fails only where SETTLE is large and min(RL, WL) small. At RL
+16, WL 1 and SETTLE 15, for example, a RD driven in the clock before the
+acknowledge blocks 33 clocks with GATE 20 and 34 with GATE 21. No window can
+block fewer there than RL + SETTLE - min(RL, WL) + 3 clocks, because the
+read is sampled up to the pin interval of clock *c* + RL + 1 and a WR issued
+after the window must reach its pin after the settle time of the change.
 
 The first refresh gap after a swap measures every setting that the swap
 changed, and a lane whose errors exceed the baseline measured before the swap
@@ -486,13 +499,14 @@ Controller behaviour                       Outcome
 Any command (RD, WR, REF, MRW, RDTR or     PROTO bit 0 and its interrupt. The
 WRTR) in a clock in which the slice owns   command is passed to the DRAM
 the bus                                    (section 4.4). A burst command
-                                           makes its lanes busy and so delays
-                                           the swap. REF and MRW do not.
+                                           holds the codes of its lanes
+                                           (section 8) and so delays the
+                                           swap. REF and MRW do not.
 Acknowledge low in a clock after the       The window ends without a swap in
 grant and before the swap                  that clock
-Lanes kept busy by burst commands up to    The window ends without a swap in
-the clock WIN_DEADLINE clocks after the    that clock
-grant
+Burst commands that leave no swap clock    The window ends without a swap in
+(section 5.3) up to the clock              that clock
+WIN_DEADLINE clocks after the grant
 =========================================  ==================================
 
 A window that ends without a swap keeps live, shadow and previous unchanged,
@@ -500,9 +514,12 @@ makes no verify due, drops the request in the next clock and raises the
 UPD_DEADLINE interrupt. The next request waits for the quiet interval of
 section 5.2 and then BACKOFF clocks, and is raised only if a shadow setting
 still differs from live with TRACK.ENABLE set or an UPDATE_REQ has not yet been
-served by a swap. A single burst keeps its lanes busy for about tRDLAT clocks,
-and a WR until its CRC word is compared, so with the default WIN_DEADLINE only
-a controller that keeps issuing bursts reaches the deadline. An acknowledge
+served by a swap. A burst command driven in the clock before the acknowledge
+allows the swap no sooner than CMD_DELAY + D - 1 clocks after the grant
+(section 5.3), at most 26 clocks with a trained gate, so with the default
+WIN_DEADLINE only a controller that keeps issuing bursts reaches the deadline.
+A WIN_DEADLINE below CMD_DELAY + D - 1 can end the window of a controller
+that keeps the rules without a swap. An acknowledge
 that falls after the swap does not end the window early, and the request falls
 H clocks after the swap as usual.
 
@@ -759,37 +776,37 @@ swap. A PI code and its position always change in the same clock.
 
 No AFE code of a lane changes while a burst of that lane is in flight. The
 codes concerned are the RX PI code, the position and both thresholds of every
-RX lane and the TX PI code and symbol delay of every DQ lane. For this rule a
-lane is busy from the clock after the issue clock *i* (section 5.3) of a burst
-command on it up to the last busy clock given in the table below, where
-*c* = *i* + CMD_DELAY is the clock of the command on the DRAM port.
+RX lane and the TX PI code and symbol delay of every DQ lane. A burst command
+issued in clock *i* (section 5.3), and so on the DRAM port in clock *c* = *i*
++ CMD_DELAY, holds the codes of its lanes from clock *i* + 3 up to the last
+held clock given in the table below. No code changes in a clock that a burst
+of its lane holds.
 
 =============  ==========  ===================================================
-Command        Lanes       Last busy clock
+Command        Lanes       Last held clock
 =============  ==========  ===================================================
-RD, RDTR       0 to 17     The later of the frame clock of the burst, *c* +
-                           GATE, and *c* + RL + 1
-WR, WRTR       0 to 15     *c* + WL, or *c* + WL + 1 when any lane has a
+RD, RDTR       0 to 17     The later of *c* + RL + 1 and *f* - 3, where *f*
+                           is the frame clock of the burst (*c* + GATE)
+WR, WRTR       0 to 15     *c* + WL + 2, or *c* + WL + 3 when any lane has a
                            symbol delay
-WR             16, 17      Frame clock of its write CRC, *c* + WL + WCRCL -
-                           RL + GATE
+WR             16, 17      The later of *c* + WL + WCRCL + 1 and *f* - 3,
+                           where *f* is the frame clock of its write CRC
+                           (*c* + WL + WCRCL - RL + GATE)
 =============  ==========  ===================================================
 
 A read's burst is driven in the pin interval of clock *c* + RL (section 6.2),
-and a lane with late skew still samples it in the next interval, so the
-read's lanes stay busy up to clock *c* + RL + 1 whatever the gate holds. A
-trained gate is RL + 4 to RL + 6 by the read phase formula above, so the
-frame clock is then the later one. Only a gate below RL + 1, such as the
-reset value before the gate step of training, ends the span at *c* + RL + 1.
-A read therefore keeps its lanes busy for CMD_DELAY + max(GATE, RL + 1)
-clocks from the clock after its issue clock.
+and a lane with late skew samples it up to the interval of clock *c* + RL +
+1, which is the last that its PI code and thresholds act on. A burst framed
+in clock *f* takes the position that its lane has in clock *f* - 3, and the
+PI code changes with the position. A trained gate is RL + 4 to RL + 6 by the
+read phase formula above, so a read holds its lanes up to clock *c* + RL + 1,
+*c* + RL + 2 or *c* + RL + 3. The returned CRC of a WR is sampled and framed
+in the same way on the EDC lanes.
 
-A code changes in clock *t* only if its lane was not busy in clock *t* - 2.
-When a setting or probe changes while its lane is busy, the AFE code keeps
-its old value and takes the new one in the third clock after the lane's last
-busy clock. This covers a probe that an engine drops when a controller
-command abandons its step (section 4.4), whose lanes the controller's burst
-keeps busy.
+When a setting or probe changes while a burst holds its lane, the AFE code
+keeps its old value and takes the new one in the clock after the last held
+clock. This covers a probe that an engine drops when a controller command
+abandons its step (section 4.4), whose lanes the controller's burst holds.
 
 9 Registers
 ===========
@@ -924,7 +941,7 @@ Bit  Name          Cause
 1    DEAD_LANE     A lane was marked dead
 2    PROTO         A controller rule was broken (PROTO register)
 3    UPD_TIMEOUT   A PHY-update request had no grant within RESP_TIMEOUT
-4    UPD_DEADLINE  A window reached WIN_DEADLINE with a lane busy
+4    UPD_DEADLINE  A window reached WIN_DEADLINE without a swap
 5    CLAMP         A tracker shadow step was clamped at a range limit
 6    LIMIT         A tracker probe reached its floor near a range end
 7    ALARM         A monitor alarm was raised
@@ -1078,7 +1095,11 @@ TIMING         SETTLE              0 to 15      No settle wait
 REFRESH        tREFI               1 to 65535   Write refused
 REFRESH        tRFC                1 to 65535   Write refused
 PHYUPD         RESP_TIMEOUT        all          Acts as 1
-PHYUPD         WIN_DEADLINE        all          Acts as 1
+PHYUPD         WIN_DEADLINE        all          Acts as 1. A value below
+                                                CMD_DELAY + D - 1 (section
+                                                5.6) can end the window of a
+                                                controller that keeps the
+                                                rules without a swap.
 PHYUPD         ACK_LATENCY         all          Acts as 1
 PHYUPD_TIME    BACKOFF             all          No backoff
 PHYUPD_TIME    MIN_INTERVAL        all          No minimum spacing of requests

@@ -109,15 +109,18 @@ Quiet interval of H1 complete          Stale acknowledge
 3.2 Drain, swap and release
 ---------------------------
 
-After the grant the window waits until ``aln_busy`` is zero. A lane is busy
-from its command's issue clock, including that clock, until the burst is
-framed or has left the pins, and a WR keeps both EDC lanes busy until its CRC
-word is compared. The issue clock must be included because a controller that
-breaks H5 can issue a command in the very clock in which the swap is decided.
+After the grant the window waits until ``aln_pin_busy`` is zero and no burst
+command is issued. A lane's bit is high from the clock after a burst
+command's issue clock up to two clocks before the burst's last held clock
+(interface specification, section 8), which is the last clock in which the
+burst's samples or framing use the lane's codes. The issue clock must be
+included because a controller that breaks H5 can issue a command in the very
+clock in which the swap is decided.
 
 The swap is decided in clock *s* and copies shadow into live and live into
 previous for every lane at the end of that clock. The AFE output registers
-follow in clock *s* + 2. The request stays high for H clocks after *s*, where
+follow in clock *s* + 2, the clock after the last held clock of every burst
+issued before *s*. The request stays high for H clocks after *s*, where
 
     H = max(2, SETTLE + 1 - CMD_DELAY - min(RL, WL))
 
@@ -129,14 +132,32 @@ uses the fact that the write data of a WR issued in clock *c* leaves the pins
 in clock *c* + CMD_DELAY + WL. With the defaults H is 2 and the request falls
 in clock *s* + 3.
 
+A burst command driven on the DFI in the clock before the acknowledge, and
+issued in the grant clock *g*, has its DRAM port clock at *g* + CMD_DELAY and
+its last held clock at *g* + CMD_DELAY + D, where D is the distance of the
+interface specification, section 5.3. The swap then comes in clock *g* +
+CMD_DELAY + D - 1, and the request falls H + 1 clocks later, so the window
+blocks
+
+    CMD_DELAY + D + H + 1
+
+clocks of traffic. For a RD, D is the larger of RL + 1 and GATE - 3. For a
+WR it is the largest of WL + WCRCL + 1, WL + WCRCL - RL + GATE - 3 and WL + 2
+(WL + 3 with a symbol delay). At CMD_DELAY 8, RL 16, GATE 21 and H 2 a window
+after a RD blocks 29 clocks.
+
 3.3 Deadline and early release
 ------------------------------
 
 If a lane is still busy WIN_DEADLINE clocks after the grant, the window ends
 without a swap. Live and shadow are kept, the request falls, ``upd_evt`` bit 1
-is raised, and a new request follows the quiet interval and BACKOFF. Lanes can
-be busy that long only if the controller broke H5. An acknowledge that falls
-before the swap ends the window the same way.
+is raised, and a new request follows the quiet interval and BACKOFF. A burst
+driven in the clock before the acknowledge keeps the lanes busy for CMD_DELAY
++ D - 1 clocks after the grant (section 3.2), so a WIN_DEADLINE below that
+can end the window of a controller that keeps every rule without a swap. With
+the default WIN_DEADLINE of 64 the lanes can be busy that long only if the
+controller broke H5. An acknowledge that falls before the swap ends the
+window the same way.
 
 4 Refresh Gaps and Verify
 =========================
