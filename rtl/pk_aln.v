@@ -38,12 +38,15 @@ module pk_aln (
     output wire [1439:0] aln_rx_sym,
     output wire [1439:0] aln_raw_sym,
     output wire [  17:0] aln_busy,
+    output wire [  17:0] aln_pin_busy,
     output wire          aln_tag_err
 );
 
   wire rd_pending;
   wire wcrc_pending;
   wire tx_active;
+  wire rd_pos_hold;
+  wire wcrc_pos_hold;
 
   // ==========================================================================
   // RX window and position select
@@ -73,7 +76,9 @@ module pk_aln (
       .aln_rx_tag    (aln_rx_tag),
       .aln_tag_err   (aln_tag_err),
       .rd_pending    (rd_pending),
-      .wcrc_pending  (wcrc_pending)
+      .wcrc_pending  (wcrc_pending),
+      .rd_pos_hold   (rd_pos_hold),
+      .wcrc_pos_hold (wcrc_pos_hold)
   );
 
   // ==========================================================================
@@ -103,10 +108,14 @@ module pk_aln (
       .cfg_cmd_delay(cfg_cmd_delay),
       .cfg_rl       (cfg_rl),
       .cfg_wl       (cfg_wl),
+      .cfg_wcrcl    (cfg_wcrcl),
       .rd_pending   (rd_pending),
       .wcrc_pending (wcrc_pending),
+      .rd_pos_hold  (rd_pos_hold),
+      .wcrc_pos_hold(wcrc_pos_hold),
       .tx_active    (tx_active),
-      .aln_busy     (aln_busy)
+      .aln_busy     (aln_busy),
+      .aln_pin_busy (aln_pin_busy)
   );
 
 endmodule

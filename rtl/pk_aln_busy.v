@@ -10,10 +10,14 @@ module pk_aln_busy (
     input  wire [ 3:0] cfg_cmd_delay,
     input  wire [ 4:0] cfg_rl,
     input  wire [ 3:0] cfg_wl,
+    input  wire [ 3:0] cfg_wcrcl,
     input  wire        rd_pending,
     input  wire        wcrc_pending,
+    input  wire        rd_pos_hold,
+    input  wire        wcrc_pos_hold,
     input  wire        tx_active,
-    output wire [17:0] aln_busy
+    output wire [17:0] aln_busy,
+    output wire [17:0] aln_pin_busy
 );
 
   `include "pk_defs.vh"
@@ -26,6 +30,11 @@ module pk_aln_busy (
   // Write data reaches the pattern mux WL - 3 clocks after the DRAM port
   // clock. From there the TX path's own valid bits keep the lanes busy.
   localparam [TX_W-1:0] TX_LEAD = 5'd3;
+
+  // The codes of a read are free two clocks before the end of its late-skew
+  // pin interval, because the store's hold register and the AFE register
+  // add two clocks to every change.
+  localparam [RD_W-1:0] RD_PIN_LEFT = 6'd2;
 
   localparam [CD_W-1:0] CD_ONE = {{(CD_W - 1) {1'b0}}, 1'b1};
   localparam [RD_W-1:0] RD_ONE = {{(RD_W - 1) {1'b0}}, 1'b1};
@@ -47,10 +56,12 @@ module pk_aln_busy (
   reg [RD_W-1:0] rd_left_q;
   reg [CD_W-1:0] wr_left_q;
   reg [TX_W-1:0] tx_left_q;
+  reg [TX_W-1:0] crc_left_q;
 
   wire [RD_W-1:0] rd_left_dec = (rd_left_q == {RD_W{1'b0}}) ? rd_left_q : rd_left_q - RD_ONE;
   wire [CD_W-1:0] wr_left_dec = (wr_left_q == {CD_W{1'b0}}) ? wr_left_q : wr_left_q - CD_ONE;
   wire [TX_W-1:0] tx_left_dec = (tx_left_q == {TX_W{1'b0}}) ? tx_left_q : tx_left_q - TX_ONE;
+  wire [TX_W-1:0] crc_left_dec = (crc_left_q == {TX_W{1'b0}}) ? crc_left_q : crc_left_q - TX_ONE;
 
   // A read counts to the interval after its pin interval, which a lane with
   // late skew still samples. An untrained gate frames the burst well before
@@ -61,11 +72,16 @@ module pk_aln_busy (
   wire [TX_W-1:0] tx_sum = {1'b0, cfg_cmd_delay} + {1'b0, cfg_wl};
   wire [TX_W-1:0] tx_span = (tx_sum > TX_LEAD) ? tx_sum - TX_LEAD : {TX_W{1'b0}};
 
+  // A write CRC's samples end in clock c + WL + WCRCL + 1, two clocks
+  // after this count runs out
+  wire [TX_W-1:0] crc_span = tx_sum + {1'b0, cfg_wcrcl} - TX_ONE;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_left_q <= {RD_W{1'b0}};
-      wr_left_q <= {CD_W{1'b0}};
-      tx_left_q <= {TX_W{1'b0}};
+      rd_left_q  <= {RD_W{1'b0}};
+      wr_left_q  <= {CD_W{1'b0}};
+      tx_left_q  <= {TX_W{1'b0}};
+      crc_left_q <= {TX_W{1'b0}};
     end else begin
       if (iss_rd && (rd_span > rd_left_dec)) begin
         rd_left_q <= rd_span;
@@ -84,6 +100,12 @@ module pk_aln_busy (
       end else begin
         tx_left_q <= tx_left_dec;
       end
+
+      if (iss_wr && (crc_span > crc_left_dec)) begin
+        crc_left_q <= crc_span;
+      end else begin
+        crc_left_q <= crc_left_dec;
+      end
     end
   end
 
@@ -95,5 +117,17 @@ module pk_aln_busy (
   wire tx_busy = (tx_left_q != {TX_W{1'b0}}) || tx_active;
 
   assign aln_busy = {{PK_EDC_LANES{rx_busy || edc_busy}}, {PK_DQ_LANES{rx_busy || tx_busy}}};
+
+  // ==========================================================================
+  // Pin busy bits
+  // ==========================================================================
+  // Clear once no AFE code change two clocks later meets a burst at the
+  // pins or at its position clock. The TX part is the same as above.
+  wire rx_pin_busy = (rd_left_q > RD_PIN_LEFT) || rd_pos_hold;
+  wire edc_pin_busy = (crc_left_q != {TX_W{1'b0}}) || wcrc_pos_hold;
+
+  assign aln_pin_busy = {
+    {PK_EDC_LANES{rx_pin_busy || edc_pin_busy}}, {PK_DQ_LANES{rx_pin_busy || tx_busy}}
+  };
 
 endmodule

@@ -15,7 +15,9 @@ module pk_aln_gate (
     output wire [1:0] aln_rx_tag,
     output wire       aln_tag_err,
     output wire       rd_pending,
-    output wire       wcrc_pending
+    output wire       wcrc_pending,
+    output wire       rd_pos_hold,
+    output wire       wcrc_pos_hold
 );
 
   `include "pk_defs.vh"
@@ -33,6 +35,10 @@ module pk_aln_gate (
 
   localparam [SLOT_W-1:0] SLOT_ONE = {{(SLOT_W - 1) {1'b0}}, 1'b1};
   localparam [GW-1:0] GATE_ONE = {{(GW - 1) {1'b0}}, 1'b1};
+
+  // A tail above this leaves the youngest frame's position clock, f - 3,
+  // at least three clocks ahead
+  localparam [SLOT_W-1:0] POS_TAIL = 5;
 
   // ==========================================================================
   // Insertion depths
@@ -102,8 +108,10 @@ module pk_aln_gate (
     end
   end
 
-  assign rd_pending   = (rd_tail_q != {SLOT_W{1'b0}});
-  assign wcrc_pending = (wcrc_tail_q != {SLOT_W{1'b0}});
+  assign rd_pending    = (rd_tail_q != {SLOT_W{1'b0}});
+  assign wcrc_pending  = (wcrc_tail_q != {SLOT_W{1'b0}});
+  assign rd_pos_hold   = (rd_tail_q > POS_TAIL);
+  assign wcrc_pos_hold = (wcrc_tail_q > POS_TAIL);
 
   // ==========================================================================
   // Time wheel

@@ -182,6 +182,7 @@ module pk_slice #(
   wire [RXL*80-1:0] aln_rx_sym;
   wire [RXL*80-1:0] aln_raw_sym;
   wire [   RXL-1:0] aln_busy;
+  wire [   RXL-1:0] aln_pin_busy;
   wire              aln_tag_err;
 
   // Pattern engine
@@ -584,6 +585,7 @@ module pk_slice #(
       .aln_rx_sym    (aln_rx_sym),
       .aln_raw_sym   (aln_raw_sym),
       .aln_busy      (aln_busy),
+      .aln_pin_busy  (aln_pin_busy),
       .aln_tag_err   (aln_tag_err)
   );
 
@@ -1023,7 +1025,7 @@ module pk_slice #(
       .seq_gap_active   (seq_gap_active),
       .seq_lane_dead    (seq_lane_dead),
       .seq_restore      (reg_restore_start),
-      .aln_busy         (aln_busy),
+      .aln_pin_busy     (aln_pin_busy),
       .seq_iss_valid    (seq_iss_valid),
       .seq_iss_op       (seq_iss_op),
       .mon_retrain_req  (mon_retrain_req),

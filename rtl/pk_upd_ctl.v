@@ -29,7 +29,7 @@ module pk_upd_ctl (
     input wire        seq_retrain_done,
     input wire        seq_gap_start,
     input wire        seq_gap_active,
-    input wire [17:0] aln_busy,
+    input wire [17:0] aln_pin_busy,
     input wire        seq_iss_valid,
     input wire [ 2:0] seq_iss_op,
     input wire        mon_retrain_req,
@@ -102,7 +102,7 @@ module pk_upd_ctl (
                                                  (seq_iss_op == PK_OP_RDTR) ||
                                                  (seq_iss_op == PK_OP_WR) ||
                                                  (seq_iss_op == PK_OP_WRTR));
-  wire lanes_idle = (aln_busy == 18'd0) && !iss_burst;
+  wire lanes_idle = (aln_pin_busy == 18'd0) && !iss_burst;
   wire type_track = dfi_phyupd_type == PK_UPD_TRACK;
   wire type_retrain = dfi_phyupd_type == PK_UPD_RETRAIN;
   wire granted = (state_q == ST_WIN) || (state_q == ST_HOLD) || (state_q == ST_RUN);
@@ -279,7 +279,7 @@ module pk_upd_ctl (
 
   // The window's swap is the same as swap_d, written with the command of
   // this clock last because it comes late through the sequencer.
-  wire swap_early = (state_q == ST_WIN) && ack && (aln_busy == 18'd0);
+  wire swap_early = (state_q == ST_WIN) && ack && (aln_pin_busy == 18'd0);
 
   assign swap = swap_early && !iss_burst;
 

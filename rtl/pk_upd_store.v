@@ -9,7 +9,7 @@ module pk_upd_store (
     // Owner and writes
     input wire [ 2:0] seq_owner,
     input wire [17:0] seq_lane_dead,
-    input wire [17:0] aln_busy,
+    input wire [17:0] aln_pin_busy,
     input wire        restore,
     input wire        swap,
 
@@ -211,7 +211,7 @@ module pk_upd_store (
     if (!rst_n) begin
       lane_busy_q <= {RXL{1'b0}};
     end else begin
-      lane_busy_q <= aln_busy;
+      lane_busy_q <= aln_pin_busy;
     end
   end
 

@@ -22,7 +22,7 @@ module pk_upd_ctl_prop #(
     input logic        seq_retrain_done,
     input logic        seq_gap_start,
     input logic        seq_gap_active,
-    input logic [17:0] aln_busy,
+    input logic [17:0] aln_pin_busy,
     input logic        seq_iss_valid,
     input logic [ 2:0] seq_iss_op,
     input logic        mon_retrain_req,
@@ -108,7 +108,7 @@ module pk_upd_ctl_prop #(
       .seq_retrain_done  (seq_retrain_done),
       .seq_gap_start     (seq_gap_start),
       .seq_gap_active    (seq_gap_active),
-      .aln_busy          (aln_busy),
+      .aln_pin_busy      (aln_pin_busy),
       .seq_iss_valid     (seq_iss_valid),
       .seq_iss_op        (seq_iss_op),
       .mon_retrain_req   (mon_retrain_req),
@@ -273,7 +273,7 @@ module pk_upd_ctl_prop #(
           if (req && !granted_q && since_rise_q >= CNT_W'(ACK_LATENCY)) assume (ack);
           if (req && granted_q) assume (ack);
           if (!req && !(ack_q && since_fall_q < CNT_W'(ACK_LATENCY))) assume (!ack);
-          assume (aln_busy == 18'd0);
+          assume (aln_pin_busy == 18'd0);
           assume (!iss_burst);
           assume (!mon_retrain_req);
           assume (!reg_train_start);
@@ -302,7 +302,7 @@ module pk_upd_ctl_prop #(
       // A swap happens only in a granted tracking window, with every lane
       // idle, no burst command in its clock and the acknowledge still high
       a_swap_window : assert (!swap || (req && track && granted_q && ack));
-      a_swap_idle : assert (!swap || (aln_busy == 18'd0 && !iss_burst));
+      a_swap_idle : assert (!swap || (aln_pin_busy == 18'd0 && !iss_burst));
       a_swap_once : assert (!(swap && swapped_q));
 
       // Every request ends. Without a grant it lasts at most RESP_TIMEOUT

@@ -21,7 +21,7 @@ module pk_upd_ctl_prop_sva (
 
     input logic        seq_retrain_done,
     input logic        mon_all_clear,
-    input logic [17:0] aln_busy,
+    input logic [17:0] aln_pin_busy,
     input logic        seq_iss_valid,
     input logic [ 2:0] seq_iss_op,
     input logic        mon_retrain_req,
@@ -63,7 +63,7 @@ module pk_upd_ctl_prop_sva (
   wire track = dfi_phyupd_type == PK_UPD_TRACK;
   wire iss_burst = seq_iss_valid && (seq_iss_op == PK_OP_RD || seq_iss_op == PK_OP_RDTR ||
                                      seq_iss_op == PK_OP_WR || seq_iss_op == PK_OP_WRTR);
-  wire lanes_idle = aln_busy == 18'd0 && !iss_burst;
+  wire lanes_idle = aln_pin_busy == 18'd0 && !iss_burst;
   wire retrain_cause = mon_retrain_req || reg_train_start || reg_eye_start;
 
   logic       req_q;
@@ -278,7 +278,7 @@ bind pk_upd_ctl pk_upd_ctl_prop_sva u_pk_upd_ctl_prop_sva (
     .cfg_backoff      (cfg_backoff),
     .seq_retrain_done (seq_retrain_done),
     .mon_all_clear    (mon_all_clear),
-    .aln_busy         (aln_busy),
+    .aln_pin_busy     (aln_pin_busy),
     .seq_iss_valid    (seq_iss_valid),
     .seq_iss_op       (seq_iss_op),
     .mon_retrain_req  (mon_retrain_req),

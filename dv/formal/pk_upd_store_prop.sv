@@ -8,7 +8,7 @@ module pk_upd_store_prop (
 
     input logic [ 2:0] seq_owner,
     input logic [17:0] seq_lane_dead,
-    input logic [17:0] aln_busy,
+    input logic [17:0] aln_pin_busy,
     input logic        restore,
     input logic        swap,
 
@@ -109,7 +109,7 @@ module pk_upd_store_prop (
       .rst_n           (rst_n),
       .seq_owner       (seq_owner),
       .seq_lane_dead   (seq_lane_dead),
-      .aln_busy        (aln_busy),
+      .aln_pin_busy    (aln_pin_busy),
       .restore         (restore),
       .swap            (swap),
       .reg_rs_rxph     (reg_rs_rxph),
@@ -257,7 +257,7 @@ module pk_upd_store_prop (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) busy_q <= '0;
-    else busy_q <= aln_busy;
+    else busy_q <= aln_pin_busy;
   end
 
   // ==========================================================================

@@ -8,7 +8,7 @@ module pk_upd_store_prop_sva (
 
     input logic [ 2:0] seq_owner,
     input logic [17:0] seq_lane_dead,
-    input logic [17:0] aln_busy,
+    input logic [17:0] aln_pin_busy,
     input logic        restore,
     input logic        swap,
 
@@ -161,7 +161,7 @@ module pk_upd_store_prop_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) busy_q <= '0;
-    else busy_q <= aln_busy;
+    else busy_q <= aln_pin_busy;
   end
 
   // ==========================================================================

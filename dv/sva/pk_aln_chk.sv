@@ -15,6 +15,8 @@ module pk_aln_chk (
     input logic [2:0]    dram_cmd_op,
     input logic [3:0]    cfg_cmd_delay,
     input logic [4:0]    cfg_rl,
+    input logic [3:0]    cfg_wl,
+    input logic [3:0]    cfg_wcrcl,
     input logic [125:0]  upd_rx_pos,
     input logic [63:0]   upd_tx_dly,
     input logic [5:0]    upd_gate,
@@ -22,6 +24,7 @@ module pk_aln_chk (
     input logic [1:0]    aln_rx_tag,
     input logic          aln_tag_err,
     input logic [17:0]   aln_busy,
+    input logic [17:0]   aln_pin_busy,
     input logic          afe_tx_en,
 
     // TX delay stage
@@ -107,6 +110,25 @@ module pk_aln_chk (
     end
   end
 
+  // A WR's returned CRC is sampled up to clock c + WL + WCRCL + 1, and its
+  // count runs out two clocks before that
+  logic [6:0] crc_to_pins;
+  logic [6:0] crc_to_pins_dec;
+  logic [6:0] crc_pins_span;
+
+  assign crc_to_pins_dec = (crc_to_pins == '0) ? '0 : crc_to_pins - 7'd1;
+  assign crc_pins_span   = 7'(cfg_cmd_delay) + 7'(cfg_wl) + 7'(cfg_wcrcl) - 7'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_to_pins <= '0;
+    end else if (iss_wr) begin
+      crc_to_pins <= (crc_pins_span > crc_to_pins_dec) ? crc_pins_span : crc_to_pins_dec;
+    end else begin
+      crc_to_pins <= crc_to_pins_dec;
+    end
+  end
+
   // ==========================================================================
   // Bursts in flight by kind
   // ==========================================================================
@@ -187,13 +209,63 @@ module pk_aln_chk (
   // flight. EDC lanes also carry write CRCs.
   a_pos_range: assert property (pos_over == '0);
 
-  for (genvar l = 0; l < DQL; l++) begin : g_pos
-    a_pos_idle: assert property ($changed(upd_rx_pos[l*PW+:PW]) |-> !$past(rd_busy));
+  // A position never changes from clock i + 3 of a burst up to its
+  // position clock f - 3 or the end of its pin interval, whichever is later
+  logic pos_any;
+  logic pos_edc;
+
+  assign pos_any = $changed(upd_rx_pos);
+  assign pos_edc = $changed(upd_rx_pos[RXL*PW-1:DQL*PW]);
+
+  a_pos_rd_pins: assert property (pos_any |-> !($past(rd_to_pins, 2) > 7'd2));
+
+  a_pos_crc_pins: assert property (pos_edc |-> $past(crc_to_pins, 2) == '0);
+
+  longint now_q;
+  longint pos_any_old;
+  longint pos_edc_old;
+  logic [2:0] pos_any_d;
+  logic [2:0] pos_edc_d;
+  longint rd_issue[$];
+  longint wr_issue[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q       <= 0;
+      pos_any_old <= -1000;
+      pos_edc_old <= -1000;
+      pos_any_d   <= '0;
+      pos_edc_d   <= '0;
+      rd_issue.delete();
+      wr_issue.delete();
+    end else begin
+      now_q     <= now_q + 1;
+      pos_any_d <= {pos_any_d[1:0], pos_any};
+      pos_edc_d <= {pos_edc_d[1:0], pos_edc};
+      if (pos_any_d[2]) pos_any_old <= now_q - 3;
+      if (pos_edc_d[2]) pos_edc_old <= now_q - 3;
+
+      if (frame_rd && rd_issue.size() != 0) void'(rd_issue.pop_front());
+      if (frame_wcrc && wr_issue.size() != 0) void'(wr_issue.pop_front());
+      if (iss_rd) rd_issue.push_back(now_q);
+      if (iss_wr) wr_issue.push_back(now_q);
+    end
   end
 
-  for (genvar l = DQL; l < RXL; l++) begin : g_pos_edc
-    a_pos_idle: assert property ($changed(upd_rx_pos[l*PW+:PW]) |-> !$past(rd_busy || wr_busy));
-  end
+  // Last position change up to clock f - 3, seen in the frame clock f
+  longint pos_any_last;
+  longint pos_edc_last;
+
+  assign pos_any_last = pos_any_d[2] ? now_q - 3 : pos_any_old;
+  assign pos_edc_last = pos_edc_d[2] ? now_q - 3 : pos_edc_old;
+
+  a_pos_rd_frame: assert property (
+      frame_rd && rd_issue.size() != 0 |-> pos_any_last < rd_issue[0] + 3
+  );
+
+  a_pos_crc_frame: assert property (
+      frame_wcrc && wr_issue.size() != 0 |-> pos_edc_last < wr_issue[0] + 3
+  );
 
   // The gate changes only with no read or write CRC still to be framed
   a_gate_idle: assert property (
@@ -225,6 +297,35 @@ module pk_aln_chk (
 
   a_tx_busy: assert property (tx_busy |-> (&aln_busy[DQL-1:0]));
 
+  // Pin busy bits, set in the clock after the issue clock and held up to
+  // two clocks before the end of the pin interval or the position clock
+  a_iss_rd_pin: assert property (iss_rd |=> (&aln_pin_busy));
+
+  a_iss_tx_pin: assert property (iss_tx |=> (&aln_pin_busy[DQL-1:0]));
+
+  a_iss_wr_pin: assert property (iss_wr |=> (&aln_pin_busy[RXL-1:DQL]));
+
+  a_rd_pins_pin: assert property (rd_to_pins > 7'd2 |-> (&aln_pin_busy));
+
+  a_crc_pins_pin: assert property (crc_to_pins != '0 |-> (&aln_pin_busy[RXL-1:DQL]));
+
+  a_rd_frame_pin: assert property (line_rd[SLOTS-1:5] != '0 |-> (&aln_pin_busy));
+
+  a_wcrc_frame_pin: assert property (line_wcrc[SLOTS-1:5] != '0 |-> (&aln_pin_busy[RXL-1:DQL]));
+
+  a_tx_pin: assert property (tx_busy |-> (&aln_pin_busy[DQL-1:0]));
+
+  // None is held later
+  logic rd_pin_due;
+  logic crc_pin_due;
+
+  assign rd_pin_due  = rd_to_pins > 7'd2 || line_rd[SLOTS-1:5] != '0;
+  assign crc_pin_due = crc_to_pins != '0 || line_wcrc[SLOTS-1:5] != '0;
+
+  a_dq_pin_cause: assert property ((|aln_pin_busy[DQL-1:0]) |-> rd_pin_due || tx_busy);
+
+  a_edc_pin_cause: assert property ((|aln_pin_busy[RXL-1:DQL]) |-> rd_pin_due || crc_pin_due);
+
   // ==========================================================================
   // Gate line bookkeeping
   // ==========================================================================
@@ -255,7 +356,8 @@ module pk_aln_chk (
   // acts only at the first edge.
   a_reset_quiet: assert property (
       disable iff (1'b0)
-      !rst_n ##1 !rst_n |-> !aln_rx_valid && !aln_tag_err && !afe_tx_en && aln_busy == '0
+      !rst_n ##1 !rst_n |->
+      !aln_rx_valid && !aln_tag_err && !afe_tx_en && aln_busy == '0 && aln_pin_busy == '0
   );
 
 endmodule
@@ -271,6 +373,8 @@ bind pk_aln pk_aln_chk u_pk_aln_chk (
     .dram_cmd_op   (dram_cmd_op),
     .cfg_cmd_delay (cfg_cmd_delay),
     .cfg_rl        (cfg_rl),
+    .cfg_wl        (cfg_wl),
+    .cfg_wcrcl     (cfg_wcrcl),
     .upd_rx_pos    (upd_rx_pos),
     .upd_tx_dly    (upd_tx_dly),
     .upd_gate      (upd_gate),
@@ -278,6 +382,7 @@ bind pk_aln pk_aln_chk u_pk_aln_chk (
     .aln_rx_tag    (aln_rx_tag),
     .aln_tag_err   (aln_tag_err),
     .aln_busy      (aln_busy),
+    .aln_pin_busy  (aln_pin_busy),
     .afe_tx_en     (afe_tx_en),
     .mux_valid_s1  (u_tx.mux_valid_s1),
     .mux_dly_s1    (u_tx.mux_dly_s1),

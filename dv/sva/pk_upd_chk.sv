@@ -20,7 +20,7 @@ module pk_upd_chk (
 
     input logic         seq_gap_active,
     input logic         seq_retrain_done,
-    input logic [ 17:0] aln_busy,
+    input logic [ 17:0] aln_pin_busy,
     input logic [ 17:0] dft_rollback,
 
     input logic [107:0] afe_rx_pi,
@@ -198,7 +198,7 @@ module pk_upd_chk (
   // --------------------------------------------------------------------------
   a_swap_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swap |-> grant && granted_q && track_win_q && aln_busy == 18'd0);
+      swap |-> grant && granted_q && track_win_q && aln_pin_busy == 18'd0);
 
   a_swap_once :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> !swapped_q);
@@ -279,7 +279,7 @@ module pk_upd_chk (
     assert property (@(posedge clk) disable iff (!rst_n || !warm)
         $changed(afe_rx_pi[6*l+:6]) || $changed(upd_rx_pos[7*l+:7]) ||
         $changed(afe_thr_upper[7*l+:7]) || $changed(afe_thr_lower[7*l+:7]) |->
-        !$past(aln_busy[l], 2));
+        !$past(aln_pin_busy[l], 2));
   end
 
   for (genvar l = 0; l < PK_DQ_LANES; l++) begin : g_tx
@@ -290,7 +290,8 @@ module pk_upd_chk (
 
     a_tx_busy :
     assert property (@(posedge clk) disable iff (!rst_n || !warm)
-        $changed(afe_tx_pi[6*l+:6]) || $changed(upd_tx_dly[4*l+:4]) |-> !$past(aln_busy[l], 2));
+        $changed(afe_tx_pi[6*l+:6]) || $changed(upd_tx_dly[4*l+:4]) |->
+        !$past(aln_pin_busy[l], 2));
   end
 
 endmodule
@@ -310,7 +311,7 @@ bind pk_upd pk_upd_chk u_pk_upd_chk (
     .cfg_ack_latency  (cfg_ack_latency),
     .seq_gap_active   (seq_gap_active),
     .seq_retrain_done (seq_retrain_done),
-    .aln_busy         (aln_busy),
+    .aln_pin_busy     (aln_pin_busy),
     .dft_rollback     (dft_rollback),
     .afe_rx_pi        (afe_rx_pi),
     .afe_tx_pi        (afe_tx_pi),
@@ -409,4 +410,224 @@ bind pk_upd_ctl pk_upd_ctl_chk u_pk_upd_ctl_chk (
     .retrain_count_q (retrain_count_q),
     .run_counted_q   (run_counted_q),
     .esc_stop_q      (esc_stop_q)
+);
+
+// ============================================================================
+// Codes held by bursts in flight
+// ============================================================================
+module pk_upd_hold_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         seq_iss_valid,
+    input logic [  2:0] seq_iss_op,
+    input logic [  3:0] cfg_cmd_delay,
+    input logic [  4:0] cfg_rl,
+    input logic [  3:0] cfg_wl,
+    input logic [  3:0] cfg_wcrcl,
+    input logic         aln_rx_valid,
+    input logic [  1:0] aln_rx_tag,
+    input logic         aln_tag_err,
+    input logic [107:0] afe_rx_pi,
+    input logic [125:0] afe_thr_upper,
+    input logic [125:0] afe_thr_lower,
+    input logic [125:0] upd_rx_pos,
+    input logic [ 95:0] afe_tx_pi,
+    input logic [ 63:0] upd_tx_dly
+);
+
+`include "pk_defs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int DQL = PK_DQ_LANES;
+  localparam int RXL = PK_RX_LANES;
+
+  // --------------------------------------------------------------------------
+  // Commands and code changes
+  // --------------------------------------------------------------------------
+  wire iss_rd = seq_iss_valid && (seq_iss_op == PK_OP_RD || seq_iss_op == PK_OP_RDTR);
+  wire iss_wr = seq_iss_valid && (seq_iss_op == PK_OP_WR);
+  wire iss_tx = seq_iss_valid && (seq_iss_op == PK_OP_WR || seq_iss_op == PK_OP_WRTR);
+  wire frame_rd = aln_rx_valid && (aln_rx_tag == PK_TAG_DATA || aln_rx_tag == PK_TAG_TRAIN);
+  wire frame_wcrc = aln_rx_valid && (aln_rx_tag == PK_TAG_WCRC || aln_tag_err);
+
+  // Codes of the previous clock. The first clock after reset compares with
+  // the reset values, which the outputs hold in reset.
+  logic [107:0] rx_pi_q;
+  logic [125:0] upper_q;
+  logic [125:0] lower_q;
+  logic [125:0] pos_q;
+  logic [ 95:0] tx_pi_q;
+  logic [ 63:0] tx_dly_q;
+
+  always_ff @(posedge clk) begin
+    rx_pi_q  <= afe_rx_pi;
+    upper_q  <= afe_thr_upper;
+    lower_q  <= afe_thr_lower;
+    pos_q    <= upd_rx_pos;
+    tx_pi_q  <= afe_tx_pi;
+    tx_dly_q <= upd_tx_dly;
+  end
+
+  logic [RXL-1:0] rx_changed;
+  logic [DQL-1:0] tx_changed;
+
+  always_comb begin
+    for (int l = 0; l < RXL; l++) begin
+      rx_changed[l] = afe_rx_pi[6*l+:6] != rx_pi_q[6*l+:6] ||
+                      upd_rx_pos[7*l+:7] != pos_q[7*l+:7] ||
+                      afe_thr_upper[7*l+:7] != upper_q[7*l+:7] ||
+                      afe_thr_lower[7*l+:7] != lower_q[7*l+:7];
+    end
+    for (int l = 0; l < DQL; l++) begin
+      tx_changed[l] = afe_tx_pi[6*l+:6] != tx_pi_q[6*l+:6] ||
+                      upd_tx_dly[4*l+:4] != tx_dly_q[4*l+:4];
+    end
+  end
+
+  // Not counted in reset or in the first clock after it
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  wire rx_any = live_q && rx_changed != '0;
+  wire edc_any = live_q && rx_changed[RXL-1:DQL] != '0;
+  wire tx_any = live_q && tx_changed != '0;
+
+  // --------------------------------------------------------------------------
+  // Pin intervals
+  // --------------------------------------------------------------------------
+  // Each count is loaded two clocks after the issue, so it is non-zero from
+  // clock i + 3 up to the last sampled or transmitted clock of the youngest
+  // burst of its kind: c + RL + 1 for a read, c + WL + WCRCL + 1 for a write
+  // CRC and c + WL + 2 for write data. The extra clock of a symbol delay is
+  // not checked, because the delay may change up to clock i + 2.
+  logic [1:0] iss_rd_d;
+  logic [1:0] iss_wr_d;
+  logic [1:0] iss_tx_d;
+  int         rd_pin_left;
+  int         crc_pin_left;
+  int         tx_pin_left;
+
+  function automatic int count_down(int left, logic load, int span);
+    int next = (left > 0) ? left - 1 : 0;
+    return (load && span > next) ? span : next;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_rd_d     <= '0;
+      iss_wr_d     <= '0;
+      iss_tx_d     <= '0;
+      rd_pin_left  <= 0;
+      crc_pin_left <= 0;
+      tx_pin_left  <= 0;
+    end else begin
+      iss_rd_d <= {iss_rd_d[0], iss_rd};
+      iss_wr_d <= {iss_wr_d[0], iss_wr};
+      iss_tx_d <= {iss_tx_d[0], iss_tx};
+      rd_pin_left <= count_down(rd_pin_left, iss_rd_d[1], int'(cfg_cmd_delay) + int'(cfg_rl) - 1);
+      crc_pin_left <= count_down(crc_pin_left, iss_wr_d[1],
+                                 int'(cfg_cmd_delay) + int'(cfg_wl) + int'(cfg_wcrcl) - 1);
+      tx_pin_left <= count_down(tx_pin_left, iss_tx_d[1], int'(cfg_cmd_delay) + int'(cfg_wl));
+    end
+  end
+
+  a_rx_pins_held :
+  assert property (rx_any |-> rd_pin_left == 0)
+  else $error("pk_upd_hold_chk: RX code changed while a read was at the pins");
+
+  a_crc_pins_held :
+  assert property (edc_any |-> crc_pin_left == 0)
+  else $error("pk_upd_hold_chk: EDC code changed while a write CRC was at the pins");
+
+  a_tx_pins_held :
+  assert property (tx_any |-> tx_pin_left == 0)
+  else $error("pk_upd_hold_chk: TX code changed while write data was in flight");
+
+  // --------------------------------------------------------------------------
+  // Position clocks
+  // --------------------------------------------------------------------------
+  // A burst framed in clock f takes its position in clock f - 3. The last
+  // code change up to that clock must come before the burst's clock i + 3.
+  longint now_q;
+  longint rx_change_old;
+  longint edc_change_old;
+  logic [2:0] rx_any_d;
+  logic [2:0] edc_any_d;
+  longint rd_issue[$];
+  longint wr_issue[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q          <= 0;
+      rx_change_old  <= -1000;
+      edc_change_old <= -1000;
+      rx_any_d       <= '0;
+      edc_any_d      <= '0;
+      rd_issue.delete();
+      wr_issue.delete();
+    end else begin
+      now_q     <= now_q + 1;
+      rx_any_d  <= {rx_any_d[1:0], rx_any};
+      edc_any_d <= {edc_any_d[1:0], edc_any};
+      if (rx_any_d[2]) rx_change_old <= now_q - 3;
+      if (edc_any_d[2]) edc_change_old <= now_q - 3;
+
+      if (frame_rd && rd_issue.size() != 0) void'(rd_issue.pop_front());
+      if (frame_wcrc && wr_issue.size() != 0) void'(wr_issue.pop_front());
+      if (iss_rd) rd_issue.push_back(now_q);
+      if (iss_wr) wr_issue.push_back(now_q);
+    end
+  end
+
+  // Change clock t - 3 seen in clock t, with t - 3 at most f - 3
+  longint rx_change_last;
+  longint edc_change_last;
+
+  assign rx_change_last  = rx_any_d[2] ? now_q - 3 : rx_change_old;
+  assign edc_change_last = edc_any_d[2] ? now_q - 3 : edc_change_old;
+
+  a_rd_frame_issued :
+  assert property (frame_rd |-> rd_issue.size() != 0)
+  else $error("pk_upd_hold_chk: read frame without an issued read");
+
+  a_wcrc_frame_issued :
+  assert property (frame_wcrc |-> wr_issue.size() != 0)
+  else $error("pk_upd_hold_chk: write CRC frame without an issued WR");
+
+  a_rd_position_held :
+  assert property (frame_rd && rd_issue.size() != 0 |-> rx_change_last < rd_issue[0] + 3)
+  else $error("pk_upd_hold_chk: RX code changed between a read's issue and its position clock");
+
+  a_wcrc_position_held :
+  assert property (frame_wcrc && wr_issue.size() != 0 |-> edc_change_last < wr_issue[0] + 3)
+  else $error("pk_upd_hold_chk: EDC code changed between a WR's issue and its CRC position clock");
+
+endmodule
+
+bind pk_slice pk_upd_hold_chk u_pk_upd_hold_chk (
+    .clk          (pk_clk),
+    .rst_n        (rst_n),
+    .seq_iss_valid(seq_iss_valid),
+    .seq_iss_op   (seq_iss_op),
+    .cfg_cmd_delay(cfg_cmd_delay),
+    .cfg_rl       (cfg_rl),
+    .cfg_wl       (cfg_wl),
+    .cfg_wcrcl    (cfg_wcrcl),
+    .aln_rx_valid (aln_rx_valid),
+    .aln_rx_tag   (aln_rx_tag),
+    .aln_tag_err  (aln_tag_err),
+    .afe_rx_pi    (afe_rx_pi),
+    .afe_thr_upper(afe_thr_upper),
+    .afe_thr_lower(afe_thr_lower),
+    .upd_rx_pos   (upd_rx_pos),
+    .afe_tx_pi    (afe_tx_pi),
+    .upd_tx_dly   (upd_tx_dly)
 );

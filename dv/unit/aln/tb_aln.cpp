@@ -179,6 +179,7 @@ class Bench {
     tx_exp_.clear();
     strict_.clear();
     loose_.clear();
+    pin_.clear();
     last_rd_frame_ = 0;
     last_wcrc_frame_ = 0;
     for (int i = 0; i < clocks; i++) step();
@@ -196,6 +197,7 @@ class Bench {
   int frames_seen() const { return frames_seen_; }
   int bursts_checked() const { return bursts_checked_; }
   uint64_t pin_clocks() const { return pin_clocks_; }
+  uint32_t pin_busy() const { return pin_now_; }
 
   // --------------------------------------------------------------------------
   // One clock
@@ -252,6 +254,17 @@ class Bench {
   void mark_busy(uint64_t from, uint64_t to, uint32_t lanes, int late) {
     mark(strict_, from, to, lanes);
     mark(loose_, from, to + late, lanes);
+  }
+
+  // Pin busy ends two clocks before the last held clock of the interface
+  // specification, section 8
+  void mark_pin(int64_t from, int64_t held, uint32_t lanes) {
+    if (held - 2 >= from) mark(pin_, (uint64_t)from, (uint64_t)(held - 2), lanes);
+  }
+
+  uint32_t pin_at(uint64_t c) const {
+    auto it = pin_.find(c);
+    return it == pin_.end() ? 0 : it->second;
   }
 
   // --------------------------------------------------------------------------
@@ -332,6 +345,7 @@ class Bench {
       const uint64_t frame = c + std::max(cfg_.gate, 1);
       if (pins > frame) pin_clocks_ += pins - frame;
       mark_busy(i + 1, pins, all, 0);
+      mark_pin(i + 1, pins, all);
     }
     if (op == OP_WR || op == OP_WRTR) {
       // The burst is on afe_tx_sym at c + WL - 1, its spill one clock later
@@ -341,6 +355,7 @@ class Bench {
       for (int l = 0; l < DQL; l++) spill = spill || dly_[l] != 0;
       const uint64_t last = z + MUX_TO_AFE + (spill ? 1 : 0);
       mark_busy(i + 1, last + 1, dq, 0);
+      mark_pin(i + 1, last + 3, dq);
 
       TxRequest request;
       request.from_pattern = (op == OP_WRTR);
@@ -352,6 +367,7 @@ class Bench {
     }
     if (op == OP_WR) {
       mark_busy(i + 1, c, edc, 0);
+      mark_pin(i + 1, c + cfg_.wl + cfg_.wcrcl + 1, edc);
     }
   }
 
@@ -375,6 +391,7 @@ class Bench {
       frames_[f].rd_tag = (op == OP_RD) ? TAG_DATA : TAG_TRAIN;
       if (frames_[f].wcrc) collisions_++;
       mark_busy(c + 1, f, all, 0);
+      mark_pin(c + 1, f - 3, all);
 
       // The DRAM drives symbol j at 40(c + RL) + j and a lane with skew s
       // samples it as sample 40(c + RL) + s + j.
@@ -399,6 +416,7 @@ class Bench {
       frames_[f].wcrc = true;
       if (frames_[f].rd_tag != TAG_NONE) collisions_++;
       mark_busy(c + 1, f, edc, 0);
+      mark_pin(c + 1, f - 3, edc);
     }
   }
 
@@ -438,7 +456,8 @@ class Bench {
     char text[200];
 
     if (in_reset_) {
-      if (dut_->aln_rx_valid || dut_->aln_tag_err || dut_->afe_tx_en || dut_->aln_busy) {
+      if (dut_->aln_rx_valid || dut_->aln_tag_err || dut_->afe_tx_en || dut_->aln_busy ||
+          dut_->aln_pin_busy) {
         fail("outputs active in reset");
       }
       return;
@@ -546,6 +565,14 @@ class Bench {
       fail(text);
     }
 
+    // Pin busy, exactly
+    const uint32_t pin = dut_->aln_pin_busy;
+    if (pin != pin_at(t_)) {
+      std::snprintf(text, sizeof text, "pin busy: want %05x got %05x", pin_at(t_), pin);
+      fail(text);
+    }
+    pin_now_ = pin;
+
     // Drop history no longer needed
     if (t_ > 16) {
       pos_hist_.erase(t_ - 16);
@@ -554,6 +581,7 @@ class Bench {
       tx_exp_.erase(t_ - 1);
       strict_.erase(t_ - 2);
       loose_.erase(t_ - 2);
+      pin_.erase(t_ - 2);
     }
   }
 
@@ -585,6 +613,8 @@ class Bench {
   std::map<uint64_t, TxWord> tx_exp_;
   std::map<uint64_t, uint32_t> strict_;
   std::map<uint64_t, uint32_t> loose_;
+  std::map<uint64_t, uint32_t> pin_;
+  uint32_t pin_now_ = 0;
   uint64_t last_rd_frame_ = 0;
   uint64_t last_wcrc_frame_ = 0;
 
@@ -873,6 +903,101 @@ static void test_busy_pins(Bench& b) {
   if (b.pin_clocks() < 1000) b.fail("too few clocks held past the frame by the pin interval");
 }
 
+// Last held clock of a burst, from its DRAM port clock, by the interface
+// specification, section 8, with no symbol delay
+static int held_distance(const Config& cfg, int op) {
+  if (op == OP_RD || op == OP_RDTR) return std::max(cfg.rl + 1, cfg.gate - 3);
+  if (op == OP_WRTR) return cfg.wl + 2;
+  const int crc = cfg.wl + cfg.wcrcl + 1;
+  const int frame = cfg.wl + cfg.wcrcl - cfg.rl + cfg.gate - 3;
+  return std::max({cfg.wl + 2, crc, frame});
+}
+
+// Pin busy spans at the largest latencies, with the gate trained, restored
+// above RL + 6 and random
+static void test_pin_busy(Bench& b) {
+  Config cfg;
+  cfg.cmd_delay = 8;
+  cfg.rl = 16;
+  cfg.wl = 8;
+  cfg.wcrcl = 4;
+  for (int gate : {21, 20, 22, 28, 40}) {
+    b.run_until_idle();
+    cfg.gate = gate;
+    b.set_cfg(cfg);
+    b.run(2);
+    for (int op : {OP_RD, OP_RDTR, OP_WR, OP_WRTR}) {
+      b.issue(op);
+      b.step();
+      b.run_until_idle();
+      for (int n = 0; n < 6; n++) {
+        b.issue(op);
+        b.step();
+      }
+      b.run_until_idle();
+    }
+    random_traffic(b, 300, 0.6);
+  }
+  for (int round = 0; round < 16; round++) {
+    b.run_until_idle();
+    b.set_cfg(random_config(b, b.chance(0.5)));
+    b.run(2);
+    random_traffic(b, 200, 0.7);
+  }
+  b.run_until_idle();
+}
+
+// Swap clock of a tracking window after one burst issued in the grant clock
+// g: the first clock after g with the pin busy bits clear and no command,
+// then H clocks of hold. The traffic blocked from the clock before g to the
+// fall of the request is CMD_DELAY + D + H + 1 (interface specification,
+// section 5.3).
+static void test_swap_clock(Bench& b) {
+  struct Case {
+    int cmd_delay, rl, wl, wcrcl, gate, settle;
+    bool within;  // the 32-clock condition holds
+  };
+  static const Case cases[] = {
+      {8, 16, 8, 4, 21, 4, true},   {8, 16, 8, 4, 20, 4, true},  {8, 16, 8, 8, 22, 4, true},
+      {4, 8, 2, 4, 13, 4, true},    {8, 16, 8, 4, 28, 4, false}, {4, 16, 1, 8, 20, 15, false},
+      {4, 16, 1, 4, 21, 15, false}, {1, 4, 4, 1, 8, 0, true},
+  };
+  for (const Case& k : cases) {
+    Config cfg;
+    cfg.cmd_delay = k.cmd_delay;
+    cfg.rl = k.rl;
+    cfg.wl = k.wl;
+    cfg.wcrcl = k.wcrcl;
+    cfg.gate = k.gate;
+    const int pin_min = k.cmd_delay + std::min(k.rl, k.wl);
+    const int hold = std::max(2, k.settle + 1 - pin_min);
+    for (int op : {OP_RD, OP_RDTR, OP_WR, OP_WRTR}) {
+      b.run_until_idle();
+      b.set_cfg(cfg);
+      b.run(2);
+      const uint64_t g = b.now();
+      b.issue(op);
+      b.step();
+      int waited = 0;
+      do {
+        b.step();
+        waited++;
+      } while (b.pin_busy() != 0 && waited < 200);
+      const uint64_t s = b.now() - 1;
+      const int distance = held_distance(cfg, op);
+      const uint64_t want = g + k.cmd_delay + distance - 1;
+      const int blocked = (int)(s + hold + 1 - (g - 1));
+      std::printf("swap_clock: CMD_DELAY %d RL %d WL %d WCRCL %d GATE %d SETTLE %d op %d: swap "
+                  "g+%d, want g+%d, blocked %d\n",
+                  k.cmd_delay, k.rl, k.wl, k.wcrcl, k.gate, k.settle, op, (int)(s - g),
+                  (int)(want - g), blocked);
+      if (s != want) b.fail("swap clock differs from the last held clock less one");
+      if (k.within && blocked > 32) b.fail("window blocks more than 32 clocks");
+    }
+  }
+  b.run_until_idle();
+}
+
 // Reset in mid-traffic, then commands in the first clocks after it
 static void test_reset_mid(Bench& b) {
   for (int round = 0; round < 8; round++) {
@@ -909,6 +1034,7 @@ int main(int argc, char** argv) {
       {"tag_collision", test_tag_collision}, {"gate_inflight", test_gate_inflight},
       {"tx_delay", test_tx_delay},     {"busy", test_busy},
       {"busy_pins", test_busy_pins},   {"reset_mid", test_reset_mid},
+      {"pin_busy", test_pin_busy},     {"swap_clock", test_swap_clock},
   };
   auto entry = tests.find(test);
   if (entry == tests.end()) {

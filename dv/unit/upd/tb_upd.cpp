@@ -42,9 +42,6 @@ static const int THU_RESET  = 88;
 static const int THL_RESET  = 40;
 static const int TXPH_RESET = 512;
 
-// Framing after the read burst reaches the pins, in clocks
-static const int FRAME_LAT = 6;
-
 // Bucket ends that make the monitor's all-clear
 static const int QUIET_DONE = 16;
 
@@ -133,12 +130,14 @@ struct Config {
   int quiet() const { return std::max(1, ack_latency); }
 };
 
-// A burst in flight on the bench
+// A burst in flight on the bench. The held clocks are those of the
+// interface specification, section 8, with a symbol delay on the DQ lanes.
 struct Burst {
   uint64_t issue;
   uint64_t pin;
-  uint64_t leave_dq;
-  uint64_t leave_edc;
+  uint64_t held_dq;
+  uint64_t held_edc;
+  uint64_t frame;
   bool     write;
 };
 
@@ -180,7 +179,7 @@ class Bench {
     dut_->seq_gap_start = 0;
     dut_->seq_lane_dead = 0;
     dut_->seq_restore = 0;
-    dut_->aln_busy = 0;
+    dut_->aln_pin_busy = 0;
     // The busy model below already covers the issue clock
     dut_->seq_iss_valid = 0;
     dut_->seq_iss_op = 0;
@@ -546,21 +545,32 @@ class Bench {
     }
     if (op != 0) {
       Burst b;
+      const uint64_t c = t_ + cfg_.cmd_delay;
+      const int gate = dut_->upd_gate;
       b.issue = t_;
       b.write = op == OP_WR;
-      b.pin = t_ + cfg_.cmd_delay + (b.write ? cfg_.wl : cfg_.rl);
-      b.leave_dq = b.write ? b.pin : b.pin + FRAME_LAT;
-      b.leave_edc = b.write ? b.pin + cfg_.wcrcl + FRAME_LAT : b.leave_dq;
+      b.pin = c + (b.write ? cfg_.wl : cfg_.rl);
+      if (b.write) {
+        const uint64_t crc = c + cfg_.wl + cfg_.wcrcl;
+        b.frame = std::max<uint64_t>(crc + gate - cfg_.rl, c + 1);
+        b.held_dq = c + cfg_.wl + 3;
+        b.held_edc = std::max<uint64_t>(crc + 1, b.frame - 3);
+      } else {
+        b.frame = c + std::max(gate, 1);
+        b.held_dq = std::max<uint64_t>(c + cfg_.rl + 1, b.frame - 3);
+        b.held_edc = b.held_dq;
+      }
       bursts_.push_back(b);
     }
 
-    // Busy bits from the issue clock on, this clock included
+    // Pin busy bits from the issue clock on, this clock included, up to two
+    // clocks before the last held clock
     uint32_t busy = 0;
     for (const Burst& b : bursts_) {
-      if (b.issue <= t_ && t_ <= b.leave_dq) busy |= (1u << DQL) - 1;
-      if (b.issue <= t_ && t_ <= b.leave_edc) busy |= 3u << DQL;
+      if (b.issue <= t_ && t_ + 2 <= b.held_dq) busy |= (1u << DQL) - 1;
+      if (b.issue <= t_ && t_ + 2 <= b.held_edc) busy |= 3u << DQL;
     }
-    dut_->aln_busy = busy;
+    dut_->aln_pin_busy = busy;
     busy_now_ = busy;
 
     // Refresh gap as the sequencer shows it, from the clock after the REF
@@ -774,11 +784,13 @@ class Bench {
     step_models();
   }
 
+  // The bench raises the busy bits in the issue clock, one clock sooner
+  // than the alignment unit, so a burst holds its codes from issue + 2
   void afe_changed(int l) {
     const bool dq = l < DQL;
     for (const Burst& b : bursts_) {
-      const uint64_t leave = dq ? b.leave_dq : b.leave_edc;
-      if (b.issue <= t_ && t_ <= leave) {
+      const uint64_t held = dq ? b.held_dq : b.held_edc;
+      if (b.issue + 2 <= t_ && t_ <= held) {
         fail("AFE code of lane " + std::to_string(l) + " changed under a burst in flight");
       }
     }
@@ -829,7 +841,8 @@ class Bench {
         }
       }
     }
-    while (!bursts_.empty() && bursts_.front().leave_edc < t_ && bursts_.front().leave_dq < t_) {
+    while (!bursts_.empty() && bursts_.front().held_edc < t_ && bursts_.front().held_dq < t_ &&
+           bursts_.front().frame < t_) {
       bursts_.pop_front();
     }
 
@@ -867,7 +880,7 @@ class Bench {
     const bool clear = model_quiet_ == QUIET_DONE;
     bool report = false;
     for (const Burst& b : bursts_) {
-      if ((b.write ? b.leave_edc : b.leave_dq) == t_) report = true;
+      if (b.frame == t_) report = true;
     }
 
     if (clear && running_) clear_in_run_ = true;
