@@ -17,7 +17,7 @@ FORMAL_RUNS := \
   pk_aln_gate.prove pk_aln_gate.cover \
   pk_cod_wq.prove pk_cod_wq.cover \
   pk_seq_cmd.prove pk_seq_cmd.cover \
-  pk_upd_ctl.prove pk_upd_ctl.progress pk_upd_ctl.cover pk_upd_ctl.progress_cover \
+  pk_upd_ctl.prove pk_upd_ctl.prove_zero pk_upd_ctl.progress pk_upd_ctl.cover pk_upd_ctl.progress_cover \
   pk_upd_store.prove pk_upd_store.cover \
   pk_mon_win.prove pk_mon_win.cover \
   pk_dft_ctl.prove pk_dft_ctl.cover \

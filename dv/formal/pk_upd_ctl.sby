@@ -4,12 +4,14 @@
 
 [tasks]
 prove any
+prove_zero any zero
 progress prompt
 cover any
 progress_cover prompt
 
 [options]
 prove: mode prove
+prove_zero: mode prove
 progress: mode prove
 cover: mode cover
 cover: depth 30
@@ -18,12 +20,14 @@ progress_cover: depth 16
 
 [engines]
 prove: abc pdr
+prove_zero: abc pdr
 progress: abc pdr
 cover: smtbmc yices
 progress_cover: smtbmc yices
 
 [script]
 any: read_slang --top pk_upd_ctl_prop pk_upd_ctl.v pk_upd_ctl_prop.sv
+zero: read_slang --top pk_upd_ctl_prop -G RESP_TIMEOUT=0 -G WIN_DEADLINE=0 -G ACK_LATENCY=0 pk_upd_ctl.v pk_upd_ctl_prop.sv
 prompt: read_slang --top pk_upd_ctl_prop -G PROMPT=1 pk_upd_ctl.v pk_upd_ctl_prop.sv
 prep -top pk_upd_ctl_prop
 

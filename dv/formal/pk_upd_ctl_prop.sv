@@ -39,6 +39,11 @@ module pk_upd_ctl_prop #(
   localparam int CNT_W = 5;
   localparam logic [CNT_W-1:0] CNT_TOP = '1;
 
+  // A zero in these fields acts as one
+  localparam int RESP_CLOCKS = (RESP_TIMEOUT == 0) ? 1 : RESP_TIMEOUT;
+  localparam int DEADLINE_CLOCKS = (WIN_DEADLINE == 0) ? 1 : WIN_DEADLINE;
+  localparam int ACK_CLOCKS = (ACK_LATENCY == 0) ? 1 : ACK_LATENCY;
+
   // ==========================================================================
   // Settings
   // ==========================================================================
@@ -270,9 +275,9 @@ module pk_upd_ctl_prop #(
     if (PROMPT) begin : g_prompt
       always_comb begin
         if (rst_n) begin
-          if (req && !granted_q && since_rise_q >= CNT_W'(ACK_LATENCY)) assume (ack);
+          if (req && !granted_q && since_rise_q >= CNT_W'(ACK_CLOCKS)) assume (ack);
           if (req && granted_q) assume (ack);
-          if (!req && !(ack_q && since_fall_q < CNT_W'(ACK_LATENCY))) assume (!ack);
+          if (!req && !(ack_q && since_fall_q < CNT_W'(ACK_CLOCKS))) assume (!ack);
           assume (aln_pin_busy == 18'd0);
           assume (!iss_burst);
           assume (!mon_retrain_req);
@@ -292,12 +297,12 @@ module pk_upd_ctl_prop #(
 
       // H1: a request rises only after ACK_LATENCY clocks of low acknowledge
       // with the request low
-      a_quiet : assert (!rise || quiet_q >= CNT_W'(ACK_LATENCY));
+      a_quiet : assert (!rise || quiet_q >= CNT_W'(ACK_CLOCKS));
 
       // H4: after a timeout or a deadline the next request waits BACKOFF
       // clocks more
       a_backoff : assert (!(rise && backoff_due_q && !backoff_cut) ||
-                          since_fall_q >= CNT_W'(ACK_LATENCY + BACKOFF));
+                          since_fall_q >= CNT_W'(ACK_CLOCKS + BACKOFF));
 
       // A swap happens only in a granted tracking window, with every lane
       // idle, no burst command in its clock and the acknowledge still high
@@ -307,14 +312,14 @@ module pk_upd_ctl_prop #(
 
       // Every request ends. Without a grant it lasts at most RESP_TIMEOUT
       // clocks, and a timeout is flagged.
-      a_response_bound : assert (!(req && !granted_q) || wait_q < CNT_W'(RESP_TIMEOUT));
+      a_response_bound : assert (!(req && !granted_q) || wait_q < CNT_W'(RESP_CLOCKS));
       a_timeout_event : assert (upd_evt[0] == (fall && !granted_q &&
-                                               wait_q == CNT_W'(RESP_TIMEOUT)));
+                                               wait_q == CNT_W'(RESP_CLOCKS)));
 
       // A granted tracking window swaps within WIN_DEADLINE clocks and holds
       // the request H clocks after the swap, or ends without a swap, flagged
       a_window_bound : assert (!(req && track && granted_q && !swapped_q) ||
-                               since_grant_q <= CNT_W'(WIN_DEADLINE));
+                               since_grant_q <= CNT_W'(DEADLINE_CLOCKS));
       a_hold : assert (!(req && swapped_q) || since_swap_q <= CNT_W'(hold));
       a_hold_end : assert (!(fall && swapped_q) || since_swap_q == CNT_W'(hold + 1));
       a_deadline_event : assert (upd_evt[1] == (fall && granted_q && track && !swapped_q));
@@ -343,7 +348,7 @@ module pk_upd_ctl_prop #(
           // Granted and swapped within ACK_LATENCY + 1 clocks of the rise,
           // so the whole window lasts at most ACK_LATENCY + H + 2 clocks
           a_progress : assert (!(req && track && !swapped_q) ||
-                               since_rise_q <= CNT_W'(ACK_LATENCY + 1));
+                               since_rise_q <= CNT_W'(ACK_CLOCKS + 1));
           a_no_timeout : assert (!upd_evt[0] && !upd_evt[1]);
         end
       end
@@ -358,7 +363,7 @@ module pk_upd_ctl_prop #(
       always_comb begin
         if (rst_n && !init) begin
           // The progress bound is reached, so it is tight
-          c_slowest_swap : cover (swap && since_rise_q == CNT_W'(ACK_LATENCY + 1));
+          c_slowest_swap : cover (swap && since_rise_q == CNT_W'(ACK_CLOCKS + 1));
         end
       end
     end else begin : g_cover
@@ -368,7 +373,7 @@ module pk_upd_ctl_prop #(
           c_timeout : cover (upd_evt[0]);
           c_deadline : cover (upd_evt[1]);
           c_retrain_end : cover (fall && granted_q && dfi_phyupd_type == PK_UPD_RETRAIN);
-          c_quick_request : cover (rise && quiet_q == CNT_W'(ACK_LATENCY));
+          c_quick_request : cover (rise && quiet_q == CNT_W'(ACK_CLOCKS));
           c_backoff : cover (rise && backoff_due_q && !backoff_cut);
           c_backoff_cut : cover (rise && backoff_due_q && backoff_cut);
           c_count_kept : cover (running_q && all_clear_q && count_q != 4'd0);

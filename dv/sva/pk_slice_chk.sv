@@ -76,6 +76,11 @@ module pk_slice_chk (
 
   wire         apb_write = psel && penable && pwrite && pready;
 
+  // A zero in these fields acts as one
+  wire  [15:0] resp_clocks = (resp_timeout == 16'd0) ? 16'd1 : resp_timeout;
+  wire  [ 7:0] deadline_clocks = (win_deadline == 8'd0) ? 8'd1 : win_deadline;
+  wire  [ 3:0] quiet_clocks = (ack_latency == 4'd0) ? 4'd1 : ack_latency;
+
   always_ff @(posedge pk_clk or negedge pk_rst_n) begin
     if (!pk_rst_n) begin
       cmd_delay    <= 4'd4;
@@ -336,7 +341,7 @@ module pk_slice_chk (
   // A new request waits for ACK_LATENCY clocks of low acknowledge.
   property p_quiet_before_request;
     @(posedge pk_clk) disable iff (!run)
-      dfi_phyupd_req && !req_q |-> ack_low_run >= {1'b0, ack_latency};
+      dfi_phyupd_req && !req_q |-> ack_low_run >= {1'b0, quiet_clocks};
   endproperty
   a_quiet_before_request :
   assert property (p_quiet_before_request)
@@ -345,7 +350,7 @@ module pk_slice_chk (
   // An ungranted request is withdrawn at the response timeout.
   property p_withdraw_at_timeout;
     @(posedge pk_clk) disable iff (!run)
-      dfi_phyupd_req && req_q && !granted |-> req_age <= resp_timeout + 16'd1;
+      dfi_phyupd_req && req_q && !granted |-> req_age <= resp_clocks + 16'd1;
   endproperty
   a_withdraw_at_timeout :
   assert property (p_withdraw_at_timeout)
@@ -355,7 +360,7 @@ module pk_slice_chk (
   property p_tracking_window_ends;
     @(posedge pk_clk) disable iff (!run)
       dfi_phyupd_req && req_q && granted && dfi_phyupd_type == 2'd0 |->
-        since_grant <= {8'd0, win_deadline} + 16'd16;
+        since_grant <= {8'd0, deadline_clocks} + 16'd16;
   endproperty
   a_tracking_window_ends :
   assert property (p_tracking_window_ends)
@@ -364,7 +369,7 @@ module pk_slice_chk (
   // The controller releases within ACK_LATENCY after the request falls.
   property p_ack_released;
     @(posedge pk_clk) disable iff (!run || !ctrl_rules_on)
-      dfi_phyupd_ack && !dfi_phyupd_req && !req_q |-> since_fall < {12'd0, ack_latency};
+      dfi_phyupd_ack && !dfi_phyupd_req && !req_q |-> since_fall < {12'd0, quiet_clocks};
   endproperty
   a_ack_released :
   assert property (p_ack_released)

@@ -63,6 +63,8 @@ module pk_upd_chk (
   logic ack;
   logic grant;
   int   quiet_clocks;
+  int   resp_clocks;
+  int   deadline_clocks;
   int   hold_clocks;
   int   pin_min;
 
@@ -70,7 +72,10 @@ module pk_upd_chk (
   assign ack   = dfi_phyupd_ack;
   assign grant = req && ack;
 
-  assign quiet_clocks = (cfg_ack_latency == 0) ? 1 : int'(cfg_ack_latency);
+  // A zero in these fields acts as one
+  assign quiet_clocks    = (cfg_ack_latency == 0) ? 1 : int'(cfg_ack_latency);
+  assign resp_clocks     = (cfg_resp_timeout == 0) ? 1 : int'(cfg_resp_timeout);
+  assign deadline_clocks = (cfg_win_deadline == 0) ? 1 : int'(cfg_win_deadline);
   assign pin_min = int'(cfg_cmd_delay) + ((int'(cfg_rl) < int'(cfg_wl)) ? int'(cfg_rl) :
                                                                           int'(cfg_wl));
   assign hold_clocks = (int'(cfg_settle) + 1 - pin_min > 2) ? int'(cfg_settle) + 1 - pin_min : 2;
@@ -171,11 +176,11 @@ module pk_upd_chk (
 
   a_response_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req && !granted_q && !grant |-> wait_q < int'(cfg_resp_timeout));
+      req && !granted_q && !grant |-> wait_q < resp_clocks);
 
   a_timeout_event :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
-      upd_evt[0] |-> fell_now && !granted_q && wait_q + 1 >= int'(cfg_resp_timeout));
+      upd_evt[0] |-> fell_now && !granted_q && wait_q == resp_clocks);
 
   a_tracking_not_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n || !warm)
@@ -223,7 +228,7 @@ module pk_upd_chk (
 
   a_window_deadline :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req && granted_q && track_win_q && !swapped_q |-> since_grant_q <= int'(cfg_win_deadline));
+      req && granted_q && track_win_q && !swapped_q |-> since_grant_q <= deadline_clocks);
 
   // --------------------------------------------------------------------------
   // Retrain and eye scan

@@ -128,6 +128,8 @@ struct Config {
   int pin_min() const { return cmd_delay + std::min(rl, wl); }
   int hold() const { return std::max(2, settle + 1 - pin_min()); }
   int quiet() const { return std::max(1, ack_latency); }
+  int response() const { return std::max(1, resp_timeout); }
+  int deadline() const { return std::max(1, win_deadline); }
 };
 
 // A burst in flight on the bench. The held clocks are those of the
@@ -270,7 +272,7 @@ class Bench {
   enum class Answer { Prompt, Never, After };
   void answer(Answer mode, int delay = 1, int after = 0) {
     answer_ = mode;
-    ack_delay_ = std::max(1, std::min(delay, cfg_.quiet()));
+    ack_delay_ = std::max(0, std::min(delay, cfg_.quiet()));
     ack_after_ = after;
   }
   // Acknowledge dropped in the first clock with the request low
@@ -498,6 +500,9 @@ class Bench {
     dut_->cfg_trk_en = cfg_.trk_en;
   }
 
+  // A delay of zero answers the request in its own clock
+  bool seen_req(bool req_now) const { return ack_delay_ == 0 ? req_now : req_hist_[ack_delay_ - 1]; }
+
   void drive() {
     const bool req_now = !in_reset_ && dut_->dfi_phyupd_req;
 
@@ -507,13 +512,13 @@ class Bench {
       want_ = false;
       seen_ = 0;
     } else {
-      const bool seen = req_hist_[ack_delay_ - 1];
+      const bool seen = seen_req(req_now);
       seen_ = seen ? seen_ + 1 : 0;
       if (!ack_) {
         want_ = answer_ == Answer::Prompt || (answer_ == Answer::After && seen_ > ack_after_);
       }
     }
-    bool ack = !in_reset_ && want_ && req_hist_[ack_delay_ - 1] && (!fast_drop_ || req_now);
+    bool ack = !in_reset_ && want_ && seen_req(req_now) && (!fast_drop_ || req_now);
     held_ = (ack && req_now) ? held_ + 1 : 0;
     if (drop_early_ > 0 && held_ > drop_early_) ack = false;
     if (raw_ack_ && !ack && stick_ > 0 && !in_reset_) stuck_ = stick_;
@@ -722,10 +727,10 @@ class Bench {
       grant_at_ = t_;
       grant_type_ = dut_->dfi_phyupd_type;
       if (grant_type_ != TYPE_TRACK) job_left_ = job_len_;
-      check(req_age_ < (uint64_t)cfg_.resp_timeout, "grant after the response timeout");
+      check(req_age_ < (uint64_t)cfg_.response(), "grant after the response timeout");
     }
     if (req && !granted_) {
-      check(req_age_ < (uint64_t)cfg_.resp_timeout, "request held past the response timeout");
+      check(req_age_ < (uint64_t)cfg_.response(), "request held past the response timeout");
     }
     if (req) req_age_++;
 
@@ -767,7 +772,7 @@ class Bench {
         if (!granted_) withdrawals_++;
         check(live_ == rise_live_ || rolled_since_rise_, "live changed by a request without a swap");
         if (granted_) {
-          check(t_ - grant_at_ <= (uint64_t)cfg_.win_deadline + 1, "window past its deadline");
+          check(t_ - grant_at_ <= (uint64_t)cfg_.deadline() + 1, "window past its deadline");
         }
       }
       rolled_since_rise_ = false;
@@ -1220,6 +1225,53 @@ static void test_swap_with_command(Bench& b) {
   b.run_until([&] { return b.swaps() == 1; }, 600, "swap after the deadline");
 }
 
+// RESP_TIMEOUT 0 and WIN_DEADLINE 0 act as 1 (interface specification,
+// section 9.9), with the bound checker watching. A request without a grant
+// is high for exactly one clock, and a window ends at the first clock after
+// the grant in which the lanes are busy.
+static void test_zero_fields(Bench& b) {
+  b.cfg().resp_timeout = 0;
+  b.cfg().backoff = 4;
+  b.apply();
+  b.traffic(0.3);
+  b.answer(Bench::Answer::Never);
+  nudge(b, 2);
+  b.update_req();
+  for (int n = 1; n <= 5; n++) {
+    b.run_until([&] { return b.req(); }, 200, "request");
+    const uint64_t rise = b.now();
+    b.run_until([&] { return !b.req(); }, 10, "withdrawal");
+    b.check(b.now() - rise == 1, "request without a grant high for other than one clock");
+    b.run(2);
+    b.check(b.timeouts() == n, "timeout not flagged");
+  }
+
+  // An acknowledge in the one clock of the request is a grant
+  b.answer(Bench::Answer::Prompt, 0);
+  b.cfg().ack_latency = 1;
+  b.apply();
+  b.run_until([&] { return b.swaps() == 1; }, 200, "swap with RESP_TIMEOUT 0");
+  wait_idle(b, 100);
+  b.ref();
+  b.run(b.cfg().trfc + 2);
+
+  // WIN_DEADLINE 0 with ACK_LATENCY 0 and an acknowledge at once: reads in
+  // every clock reach the deadline, an idle controller gets the swap
+  b.cfg().resp_timeout = 40;
+  b.cfg().win_deadline = 0;
+  b.cfg().ack_latency = 0;
+  b.apply();
+  b.traffic(1.0);
+  nudge(b, 4);
+  b.update_req();
+  b.run_until([&] { return b.deadlines() == 2; }, 400, "two deadlines with reads in every clock");
+  b.check(b.swaps() == 1, "swap with reads in every clock");
+  b.traffic(0.0);
+  b.run_until([&] { return b.swaps() == 2; }, 400, "swap with WIN_DEADLINE 0 and no reads");
+  wait_idle(b, 100);
+  b.check(b.deadlines() >= 2, "deadline count lost");
+}
+
 // C9 and the hold rule over latency settings
 static void test_hold_settle(Bench& b) {
   const int sets[][4] = {{8, 1, 4, 6}, {15, 1, 4, 5}, {4, 4, 8, 2}, {12, 2, 5, 4}, {6, 3, 4, 3}};
@@ -1600,6 +1652,7 @@ int main(int argc, char** argv) {
       {"no_change", test_no_change},
       {"broken_ack", test_broken_ack},
       {"reset_mid", test_reset_mid},
+      {"zero_fields", test_zero_fields},
   };
   auto entry = tests.find(test);
   if (entry == tests.end()) {

@@ -12,7 +12,7 @@ UPD_CFLAGS  ?= -O2
 
 UPD_TESTS := window timeout late_ack_retrain tail_then_request release_tail \
              verify_first swap_with_command hold_settle retrain_bound escalation \
-             escalation_long_retrain store soak no_change broken_ack reset_mid
+             escalation_long_retrain store soak no_change broken_ack reset_mid zero_fields
 
 UPD_RTL := rtl/pk_upd.v rtl/pk_upd_store.v rtl/pk_upd_set.v rtl/pk_upd_ctl.v
 UPD_SVA := dv/sva/pk_upd_chk.sv
