@@ -4,7 +4,7 @@
 
 [tasks]
 prove any
-prove_zero any zero
+prove_zero zero
 progress prompt
 cover any
 progress_cover prompt
