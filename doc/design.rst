@@ -179,7 +179,7 @@ state on ``upd_retrain_state``, as the two tables below list.
 Bit  Event on ``upd_evt``
 ===  =====================================================
 0    Response timeout, request withdrawn
-1    Window deadline reached with a lane busy
+1    No swap clock up to and including *g* + WIN_DEADLINE
 2    Acknowledge sampled while the request was low
 3    Escalation stopped at RETRAIN_LIMIT
 4    Swap
@@ -205,9 +205,14 @@ The alignment unit registers ``afe_rx_sym`` (also driven as ``aln_raw_sym``)
 and keeps the last three words of every RX lane. A coarse stage selects 48
 symbols at a multiple of eight and a fine stage shifts by 0 to 7, so
 ``aln_rx_sym`` in clock *f* holds samples 40(*f* - 6) + position + *j*. The
-position of a burst is the value of ``upd_rx_pos`` in the clock in which the
-burst's newest word is on ``afe_rx_sym`` (clock *f* - 3). It is carried
-through both stages with the data, so a change never splits a burst.
+position of a burst is the value of ``upd_rx_pos`` two clocks before the
+clock in which the burst's newest word is on ``afe_rx_sym`` (clock *f* - 5,
+the position clock of the interface specification, section 8). Two registers
+delay ``upd_rx_pos`` on its way to the window, and the position is then
+carried through both stages with the data, so a change never splits a
+burst. The delay puts the position clock of a read with a trained gate
+inside its pin interval, so the hold that protects the pins also protects
+the framing.
 
 The gate line is a shift register of 93 tags. A RD or RDTR on the DRAM port
 in clock *c* is placed so that it leaves in clock *c* + GATE, and a WR so that
@@ -232,10 +237,11 @@ burst starts. Symbols that carry no burst are the middle level.
 ``afe_tx_en`` is high in every clock whose word carries a burst symbol.
 
 The unit keeps two busy vectors, both rising in the clock after the issue
-clock. ``aln_busy`` ends when the burst's result has returned, and the codec,
-the engines, the eye scanner, the tracker and the sequencer wait on it.
-``aln_pin_busy`` ends when the AFE codes may change again, two clocks before
-the last held clock of the interface specification, section 8, and the
+clock. ``aln_busy`` is the busy lane of the interface specification, section
+8. It ends when the burst's result has returned and the burst has left the
+pins, and the codec, the engines, the eye scanner, the tracker and the
+sequencer wait on it. ``aln_pin_busy`` ends two clocks before the last held
+clock of the same section, after which an AFE code may change, and the
 update controller and the settings store use it. The table below gives the
 last clock of each. No bit clears early and none is late.
 
@@ -243,24 +249,24 @@ last clock of each. No bit clears early and none is late.
 Command         Lanes       ``aln_busy`` (port clock *c*)        ``aln_pin_busy``
 ==============  ==========  ===================================  ===================================
 RD, RDTR        0 to 17     The later of the frame clock *f*     The later of *c* + RL - 1 and
-                            (*c* + GATE) and *c* + RL + 1        *f* - 5
+                            (*c* + GATE) and *c* + RL + 1        *f* - 7
 WR, WRTR        0 to 15     One clock after the last             As ``aln_busy``
                             ``afe_tx_sym`` word of the burst
                             (*c* + WL, or *c* + WL + 1 when any
                             lane has a delay)
-WR              16, 17      WCRC frame clock *f*                 The later of *c* + WL + WCRCL - 1
-                                                                 and *f* - 5
+WR              16, 17      The later of the WCRC frame clock    The later of *c* + WL + WCRCL - 1
+                            *f* and *c* + WL + WCRCL + 1         and *f* - 7
 ==============  ==========  ===================================  ===================================
 
-A read loads a counter with CMD_DELAY + RL + 1 at the issue, which keeps
-``aln_busy`` while it is not zero and ``aln_pin_busy`` while it is above 2. A
-WR loads one with CMD_DELAY + WL + WCRCL - 1 for the EDC lanes of
-``aln_pin_busy``. The frame terms come from the gate line's tail of each
-kind, which holds the clocks left to the youngest frame, so they follow a
-frame that was pushed back behind an earlier one. ``aln_busy`` keeps a lane's
-bit while the tail is not zero and ``aln_pin_busy`` while it is above 5.
-Write CRCs count for ``aln_busy`` only to the DRAM port and then rely on the
-tail.
+A read loads a counter with CMD_DELAY + RL + 1 at the issue, and a WR loads
+one for the EDC lanes with CMD_DELAY + WL + WCRCL + 1. Each keeps
+``aln_busy`` while it is not zero and ``aln_pin_busy`` while it is above 2.
+The frame terms come from the gate line's tail of each kind, which holds the
+clocks left to the youngest frame, so they follow a frame that was pushed
+back behind an earlier one. ``aln_busy`` keeps a lane's bit while the tail
+is not zero and ``aln_pin_busy`` while it is above 7. Every bit of
+``aln_pin_busy`` is therefore also set in ``aln_busy``, and an engine that
+moves a probe only on an idle lane never meets the store's hold.
 
 3.2 Lane codec
 --------------

@@ -271,9 +271,9 @@ Bit   Rule                                                        On violation
 ====  ==========================================================  ===============
 
 Write data without a WR leaves an expected write CRC with no return. The
-slice discards every expected write CRC once the EDC lanes have been idle for 4
-clocks and sets PROTO bit 2 again, so the write CRC check recovers at the first
-pause in writes. A WR without write data returns a CRC that is counted as
+slice discards every expected write CRC once both EDC lanes have been idle
+(section 8) for 4 clocks and sets PROTO bit 2 again, so the write CRC check
+recovers at the first pause in writes. A WR without write data returns a CRC that is counted as
 failed.
 
 4.5 Bus ownership
@@ -335,9 +335,9 @@ Type  Name        Window
 ---------
 
 A grant is ``dfi_phyupd_ack`` sampled high in a clock in which
-``dfi_phyupd_req`` is high. A request without a grant is high for exactly
-RESP_TIMEOUT clocks, and an acknowledge sampled in the last of them is a
-grant.
+``dfi_phyupd_req`` is high. A request that is neither granted nor withdrawn
+for a retrain (section 5.4) is high for exactly RESP_TIMEOUT clocks, and an
+acknowledge sampled in the last of them is a grant.
 
 The controller answers within ACK_LATENCY clocks (PHYUPD register, default 4,
 at most 8). It drops ``dfi_phyupd_ack`` within ACK_LATENCY clocks after the
@@ -362,41 +362,45 @@ lane that is not dead differs from live. With it clear, only UPDATE_REQ raises
 one. A request is raised no sooner than MIN_INTERVAL clocks after the last one
 ended, or after ``dfi_init_complete`` rose when there was none, never while a refresh gap is in use, and never between a swap and the
 end of the first refresh gap after it, which verifies the swap. After the
-grant the slice drains the lanes, copies live into previous and shadow into
-live for every lane in one clock *s*, and holds the request for H clocks
-after *s*, where
+grant the slice waits for the swap clock *s*, copies live into previous and
+shadow into live for every lane in that one clock, and holds the request for
+H clocks after *s*, where
 
     H = max(2, SETTLE + 1 - CMD_DELAY - min(RL, WL)).
 
-The swap clock *s* is the first clock after the grant in which no burst
-command (RD, RDTR, WR or WRTR) is issued and no burst command issued before it
-holds the codes of its lanes in clock *s* + 2 or later (section 8). A
-controller command driven on the DFI in clock *t* is issued in clock *t* + 1.
-The AFE outputs change in clock *s* + 2, and a controller command in the
-first clock with the request low reaches its pin after the settle time. If
-there is no swap clock up to and including the clock WIN_DEADLINE clocks
-after the grant, the window ends without a swap (section 5.6). An
-acknowledge that falls before the swap ends the window without a swap, as a
-deadline does. The detailed rules, and the protocol model that checks them,
-are in the Pathankot-PHY Update Protocol, sections 2 to 4.
+H is taken in each clock of the hold from the TIMING value in force, and the
+request falls in the clock after the first clock *s* + *k* with *k* at least
+H. The swap clock is the first clock after the grant in which the
+acknowledge is high, no burst command (RD, RDTR, WR or WRTR) is issued, and
+no burst command issued before it holds the codes of its lanes in clock *s*
++ 2 or later (section 8). A controller command driven on the DFI in clock *t*
+is issued in clock *t* + 1. The AFE outputs change in clock *s* + 2, and a
+controller command in the first clock with the request low reaches its pin
+after the settle time. An acknowledge that is low in a clock after the grant,
+up to and including the clock that would have been the swap clock, ends the
+window without a swap. So does a window with no swap clock up to and
+including the clock WIN_DEADLINE clocks after the grant (section 5.6). The
+detailed rules, and the protocol models that check them, are in the
+Pathankot-PHY Update Protocol, sections 2 to 4.
 
 The traffic blocked by one window is counted from the controller's last
 command before the acknowledge, or from the clock before the request rose if
 that is later, to the first clock in which the request is low. It is at most
 32 clocks when
 
-    CMD_DELAY + D + H <= 31
+    CMD_DELAY + (L - c) + H <= 31
 
-where D is the largest distance, over the burst commands that the controller
-issues, from a command's DRAM port clock *c* to its last held clock
-(section 8). With a gate of RL + 4 to RL + 6, as training sets it, D is at
-most 19 and the condition holds at every accepted TIMING value with SETTLE
-up to 12. It fails only where SETTLE is large and min(RL, WL) small. At RL
-16, WL 1 and SETTLE 15, for example, a RD driven in the clock before the
-acknowledge blocks 33 clocks with GATE 20 and 34 with GATE 21. No window can
-block fewer there than RL + SETTLE - min(RL, WL) + 3 clocks, because the
-read is sampled up to the pin interval of clock *c* + RL + 1 and a WR issued
-after the window must reach its pin after the settle time of the change.
+for every burst command that the controller issues, where *L* - *c* is the
+distance from the command's DRAM port clock *c* to its last held clock *L*
+(section 8). With a gate of RL + 4 to RL + 6, as training sets it, *L* - *c*
+is at most max(RL + 1, WL + WCRCL + 1, WL + 3), and the condition holds at
+every accepted TIMING value except RL 16, WL 1 and SETTLE 15. There a RD
+driven in the clock before the acknowledge blocks 33 clocks, at every
+CMD_DELAY and WCRCL. No window can block fewer, because the read is sampled
+up to the pin interval of clock *c* + RL + 1 and a WR issued after the
+window must reach its pin after the settle time of the change, which takes
+RL + SETTLE - min(RL, WL) + 3 clocks. A restored gate above RL + 6 adds
+GATE - RL - 6 clocks to the distance of a RD and of a WR.
 
 The first refresh gap after a swap measures every setting that the swap
 changed, and a lane whose errors exceed the baseline measured before the swap
@@ -515,13 +519,13 @@ UPD_DEADLINE interrupt. The next request waits for the quiet interval of
 section 5.2 and then BACKOFF clocks, and is raised only if a shadow setting
 still differs from live with TRACK.ENABLE set or an UPDATE_REQ has not yet been
 served by a swap. A burst command driven in the clock before the acknowledge
-allows the swap no sooner than CMD_DELAY + D - 1 clocks after the grant
-(section 5.3), at most 26 clocks with a trained gate, so with the default
-WIN_DEADLINE only a controller that keeps issuing bursts reaches the deadline.
-A WIN_DEADLINE below CMD_DELAY + D - 1 can end the window of a controller
-that keeps the rules without a swap. An acknowledge
-that falls after the swap does not end the window early, and the request falls
-H clocks after the swap as usual.
+allows the swap at most CMD_DELAY + (L - *c*) - 1 clocks after the grant
+(section 5.3), which is at most 24 clocks with a gate of RL + 4 to RL + 6, so
+with the default WIN_DEADLINE only a controller that keeps issuing bursts
+reaches the deadline. A WIN_DEADLINE below CMD_DELAY + (L - *c*) - 1 can end
+the window of a controller that keeps the rules without a swap. An
+acknowledge that falls after the swap does not end the window early, and the
+request falls H clocks after the swap as usual.
 
 5.7 Tracking requests and refresh
 ---------------------------------
@@ -716,14 +720,14 @@ FIFO returns the middle level. A WRTR into a full FIFO is dropped.
 -----------------
 
 Symbol *i* of a lane's ``afe_tx_sym`` word in clock *y* is launched at
-40(y+1) + i + PI/64 UI, where PI is the lane's ``afe_tx_pi`` code, and reaches
-the DRAM after the channel's own skew. ``afe_tx_en`` is high in every clock in
+40(y+1) + i + PI/64 UI, where PI is the lane's ``afe_tx_pi`` code in clock
+*y*, and reaches the DRAM after the channel's own skew. ``afe_tx_en`` is high in every clock in
 which a TX word carries a burst symbol.
 
 The symbols sampled in the pin interval of clock *x* are presented on
 ``afe_rx_sym`` in clock *x*+1. Sample *n* of an RX lane (symbol *n* mod 40 of
 interval floor(*n*/40)) is taken at *n* + PI/64 UI, where PI is the lane's
-``afe_rx_pi`` code.
+``afe_rx_pi`` code in clock floor(*n*/40). Thresholds act in the same way.
 
 7.2 Thresholds, termination and settling
 ----------------------------------------
@@ -736,7 +740,8 @@ With its termination disabled and no driver, its samples are random.
 After a change of a lane's RX PI code or of either threshold code, that lane's
 samples are not valid for SETTLE clocks (TIMING register, default 4). After a
 change of a TX PI code, the lane's transmitted symbols are not valid for SETTLE
-clocks. Positions and symbol delays are digital and take effect at once.
+clocks. Positions and symbol delays are digital and need no settle time. The
+clocks in which they act on a burst are given in section 8.
 
 8 Lane Settings
 ===============
@@ -751,7 +756,8 @@ Read phase    13     {position 0 to 80, RX PI 0 to 63}, 0 to 5,183 PI steps
 Upper thr.    7      DAC code
 Lower thr.    7      DAC code
 Write phase   10     {TX symbol delay 0 to 15, TX PI 0 to 63}
-Gate          6      Slice gate delay in clocks, one for the slice
+Gate          6      Slice gate delay in clocks, one for the slice, 0 after
+                     reset
 ============  =====  =========================================================
 
 A read-phase step past PI 63 carries into the position, so the phase is a
@@ -772,41 +778,65 @@ transmit skew s has its write eye centre at Q = 64 (8 - s).
 The settings store keeps three copies of every lane setting. Live drives the
 AFE and the alignment. Shadow holds the next value, written by the drift
 tracker and by register overrides. Previous holds the value before the last
-swap. A PI code and its position always change in the same clock.
+swap. The AFE outputs take a change of live, or of the owning engine's
+probe, one clock later. A lane's position changes together with its PI code
+on ``afe_rx_pi``, and the alignment uses it two clocks later. A burst framed
+in clock *f* is framed with the position that went with the lane's
+``afe_rx_pi`` code in clock *f* - 5, its position clock.
 
-No AFE code of a lane changes while a burst of that lane is in flight. The
-codes concerned are the RX PI code, the position and both thresholds of every
-RX lane and the TX PI code and symbol delay of every DQ lane. A burst command
-issued in clock *i* (section 5.3), and so on the DRAM port in clock *c* = *i*
-+ CMD_DELAY, holds the codes of its lanes from clock *i* + 3 up to the last
-held clock given in the table below. No code changes in a clock that a burst
-of its lane holds.
+A read on the DRAM port in clock *c* is framed in clock *f* = *c* + GATE, and
+the returned CRC of a WR in clock *f* = *c* + WL + WCRCL - RL + GATE, with
+the values of clock *c* - 1 and at least one clock after *c*, so a gate of 0
+acts as 1. A frame that would meet or pass an earlier frame of its kind after
+a change of these values is framed in the clock after it.
 
-=============  ==========  ===================================================
-Command        Lanes       Last held clock
-=============  ==========  ===================================================
-RD, RDTR       0 to 17     The later of *c* + RL + 1 and *f* - 3, where *f*
-                           is the frame clock of the burst (*c* + GATE)
-WR, WRTR       0 to 15     *c* + WL + 2, or *c* + WL + 3 when any lane has a
-                           symbol delay
-WR             16, 17      The later of *c* + WL + WCRCL + 1 and *f* - 3,
-                           where *f* is the frame clock of its write CRC
-                           (*c* + WL + WCRCL - RL + GATE)
-=============  ==========  ===================================================
+A burst command issued in clock *i* (section 5.3), and so on the DRAM port
+in clock *c* = *i* + CMD_DELAY, makes its lanes busy from clock *i* + 1 to
+its last busy clock, and holds the codes of its lanes from clock *i* + 3 to
+its last held clock *L*. Both are given in the table below, whose terms
+other than *f* take the latencies in force in clock *i*. A lane is idle in a
+clock in which no burst makes it busy. A WR or WRTR has a symbol delay when
+any DQ lane has a non-zero symbol delay in clock *c* + WL - 3, the clock in
+which its data takes the delays.
+
+=========  ========  ================================  ================================
+Command    Lanes     Last busy clock                   Last held clock *L*
+=========  ========  ================================  ================================
+RD, RDTR   0 to 17   The later of *f* and *c* + RL +   The later of *c* + RL + 1 and
+                     1                                 *f* - 5
+WR, WRTR   0 to 15   *c* + WL, or *c* + WL + 1 with a  *c* + WL + 2, or *c* + WL + 3
+                     symbol delay                      with a symbol delay
+WR         16, 17    The later of *f* and *c* + WL +   The later of *c* + WL + WCRCL +
+                     WCRCL + 1                         1 and *f* - 5
+=========  ========  ================================  ================================
 
 A read's burst is driven in the pin interval of clock *c* + RL (section 6.2),
 and a lane with late skew samples it up to the interval of clock *c* + RL +
-1, which is the last that its PI code and thresholds act on. A burst framed
-in clock *f* takes the position that its lane has in clock *f* - 3, and the
-PI code changes with the position. A trained gate is RL + 4 to RL + 6 by the
-read phase formula above, so a read holds its lanes up to clock *c* + RL + 1,
-*c* + RL + 2 or *c* + RL + 3. The returned CRC of a WR is sampled and framed
-in the same way on the EDC lanes.
+1, which is the last that its PI code and thresholds act on. A trained gate
+is RL + 4 to RL + 6 by the read phase formula above, so the position clock
+is *c* + RL - 1 to *c* + RL + 1 and the read holds its lanes up to clock *c*
++ RL + 1. Only a gate above RL + 6 moves *L* to the position clock. The
+returned CRC of a WR is sampled and framed in the same way on the EDC lanes.
+
+The codes concerned are the RX PI code, the position and both thresholds of
+every RX lane and the TX PI code and symbol delay of every DQ lane. A burst
+is in flight on a lane, and in that lane's pipeline, in every clock that it
+holds. The two invariants of the requirements, that no live setting changes
+while a burst is in flight and that a new phase or threshold reaches a pin
+only while no burst is in that pin's pipeline, are judged on the codes that
+act on a burst: the AFE outputs, which follow live by one clock, and the
+position that the alignment uses, which is the AFE output of the burst's
+position clock. No AFE output of a lane changes in a clock that a burst of
+that lane holds. Live itself can change in the last held clock of a burst,
+one clock before the AFE outputs.
 
 When a setting or probe changes while a burst holds its lane, the AFE code
 keeps its old value and takes the new one in the clock after the last held
 clock. This covers a probe that an engine drops when a controller command
 abandons its step (section 4.4), whose lanes the controller's burst holds.
+An engine that changes a probe only on an idle lane finds it on the AFE
+outputs one clock after the probe change, because a lane is busy in every
+clock up to two clocks before its last held clock.
 
 9 Registers
 ===========
@@ -1047,7 +1077,8 @@ No grant within RESP_TIMEOUT                 Request withdrawn, UPD_TIMEOUT
                                              BACKOFF (section 5.2), PENDING
                                              stays set
 Controller command during the window         Scan restarted from the first
-                                             point once the lanes are idle
+                                             point once every lane has been
+                                             idle (section 8) for 32 clocks
 ===========================================  ===================================
 
 An eye scan holds the bus for about 8,192 x (BURSTS + CMD_DELAY + GATE + 6)
@@ -1096,10 +1127,11 @@ REFRESH        tREFI               1 to 65535   Write refused
 REFRESH        tRFC                1 to 65535   Write refused
 PHYUPD         RESP_TIMEOUT        all          Acts as 1
 PHYUPD         WIN_DEADLINE        all          Acts as 1. A value below
-                                                CMD_DELAY + D - 1 (section
-                                                5.6) can end the window of a
-                                                controller that keeps the
-                                                rules without a swap.
+                                                CMD_DELAY + (L - *c*) - 1
+                                                (section 5.6) can end the
+                                                window of a controller that
+                                                keeps the rules without a
+                                                swap.
 PHYUPD         ACK_LATENCY         all          Acts as 1
 PHYUPD_TIME    BACKOFF             all          No backoff
 PHYUPD_TIME    MIN_INTERVAL        all          No minimum spacing of requests

@@ -16,8 +16,9 @@ make a change safe meet in this unit and are collected here.
 The protocol guarantees the four properties below, which the models of
 section 7 check:
 
-1. No AFE code of a lane changes while a burst of that lane is in flight, and
-   no burst reaches a pin within SETTLE clocks of a change of its lane.
+1. No AFE code of a lane changes in a clock that a burst of that lane holds
+   (interface specification, section 8), and no burst reaches a pin within
+   SETTLE clocks of a change of its lane.
 2. Every update request ends in a grant and a swap, or in a timeout or
    withdrawal that leaves live unchanged.
 3. A rollback restores exactly the live code that the last swap replaced.
@@ -111,16 +112,20 @@ Quiet interval of H1 complete          Stale acknowledge
 
 After the grant the window waits until ``aln_pin_busy`` is zero and no burst
 command is issued. A lane's bit is high from the clock after a burst
-command's issue clock up to two clocks before the burst's last held clock
+command's issue clock up to two clocks before the burst's last held clock *L*
 (interface specification, section 8), which is the last clock in which the
-burst's samples or framing use the lane's codes. The issue clock must be
-included because a controller that breaks H5 can issue a command in the very
-clock in which the swap is decided.
+burst's samples or its position clock use the lane's codes. The issue clock
+must be included because a controller that breaks H5 can issue a command in
+the very clock in which the swap is decided.
 
 The swap is decided in clock *s* and copies shadow into live and live into
 previous for every lane at the end of that clock. The AFE output registers
 follow in clock *s* + 2, the clock after the last held clock of every burst
-issued before *s*. The request stays high for H clocks after *s*, where
+issued before *s*, and the alignment takes the new positions for the bursts
+whose position clock is *s* + 2 or later. Live changes in clock *s* + 1,
+which can be the last held clock of a burst, but live acts on no burst
+before the AFE outputs do. The request stays high for H clocks after *s*,
+where
 
     H = max(2, SETTLE + 1 - CMD_DELAY - min(RL, WL))
 
@@ -133,31 +138,34 @@ in clock *c* + CMD_DELAY + WL. With the defaults H is 2 and the request falls
 in clock *s* + 3.
 
 A burst command driven on the DFI in the clock before the acknowledge, and
-issued in the grant clock *g*, has its DRAM port clock at *g* + CMD_DELAY and
-its last held clock at *g* + CMD_DELAY + D, where D is the distance of the
-interface specification, section 5.3. The swap then comes in clock *g* +
-CMD_DELAY + D - 1, and the request falls H + 1 clocks later, so the window
-blocks
+issued in the grant clock *g*, has its DRAM port clock at *c* = *g* +
+CMD_DELAY and its last held clock at *L*. The swap then comes in clock *g* +
+CMD_DELAY + (*L* - *c*) - 1, and the request falls H + 1 clocks later, so
+the window blocks
 
-    CMD_DELAY + D + H + 1
+    CMD_DELAY + (L - c) + H + 1
 
-clocks of traffic. For a RD, D is the larger of RL + 1 and GATE - 3. For a
-WR it is the largest of WL + WCRCL + 1, WL + WCRCL - RL + GATE - 3 and WL + 2
-(WL + 3 with a symbol delay). At CMD_DELAY 8, RL 16, GATE 21 and H 2 a window
-after a RD blocks 29 clocks.
+clocks of traffic. For a RD, *L* - *c* is the larger of RL + 1 and GATE - 5.
+For a WR it is the largest of WL + WCRCL + 1, WL + WCRCL - RL + GATE - 5 and
+WL + 2 (WL + 3 with a symbol delay). With a gate of RL + 4 to RL + 6 the
+frame terms never decide, and a window after a RD blocks RL + CMD_DELAY + H
++ 2 clocks, 28 at CMD_DELAY 8, RL 16 and H 2. Where H is above 2 that is RL
++ SETTLE - min(RL, WL) + 3, the least that any window can block.
 
 3.3 Deadline and early release
 ------------------------------
 
-If a lane is still busy WIN_DEADLINE clocks after the grant, the window ends
-without a swap. Live and shadow are kept, the request falls, ``upd_evt`` bit 1
-is raised, and a new request follows the quiet interval and BACKOFF. A burst
-driven in the clock before the acknowledge keeps the lanes busy for CMD_DELAY
-+ D - 1 clocks after the grant (section 3.2), so a WIN_DEADLINE below that
-can end the window of a controller that keeps every rule without a swap. With
-the default WIN_DEADLINE of 64 the lanes can be busy that long only if the
-controller broke H5. An acknowledge that falls before the swap ends the
-window the same way.
+If there is no swap clock up to and including clock *g* + WIN_DEADLINE, the
+window ends without a swap. Live and shadow are kept, the request falls,
+``upd_evt`` bit 1 is raised, and a new request follows the quiet interval
+and BACKOFF. A burst driven in the clock before the acknowledge puts the
+swap CMD_DELAY + (*L* - *c*) - 1 clocks after the grant (section 3.2), so a
+WIN_DEADLINE below that can end the window of a controller that keeps every
+rule without a swap. With the default WIN_DEADLINE of 64 and a gate of RL +
+4 to RL + 6, a window ends at the deadline only if the controller broke H5.
+An acknowledge that is low in a clock after the grant, up to and including
+the clock that would have been the swap clock, ends the window the same
+way.
 
 4 Refresh Gaps and Verify
 =========================
@@ -307,9 +315,12 @@ Tracker step           Shadow takes the tracker value
 
 The AFE outputs and the positions and symbol delays to the alignment unit are
 registers loaded every clock from the owner's probe where its enable is high
-and from live elsewhere. They change only when live or a probe changes. A
-lane's PI code and its position, and a TX PI code and its symbol delay, come
-from one register each and always change in the same clock.
+and from live elsewhere, and they keep their value while ``aln_pin_busy``
+of the lane was high in the clock before. They change only when live or a
+probe changes. A lane's PI code and its position, and a TX PI code and its
+symbol delay, come from one register each and always change in the same
+clock. The alignment takes the position two clocks later, at the position
+clock of the interface specification, section 8.
 
 7 Model Check
 =============
