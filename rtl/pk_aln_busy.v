@@ -31,12 +31,12 @@ module pk_aln_busy (
   // clock. From there the TX path's own valid bits keep the lanes busy.
   localparam [TX_W-1:0] TX_LEAD = 5'd3;
 
-  // The codes of a read are free two clocks before the end of its late-skew
-  // pin interval, because the store's hold register and the AFE register
-  // add two clocks to every change.
+  // The codes of a read or a write CRC are free two clocks before the end of
+  // its late-skew pin interval, because the store's hold register and the
+  // AFE register add two clocks to every change.
   localparam [RD_W-1:0] RD_PIN_LEFT = 6'd2;
+  localparam [TX_W-1:0] CRC_PIN_LEFT = 5'd2;
 
-  localparam [CD_W-1:0] CD_ONE = {{(CD_W - 1) {1'b0}}, 1'b1};
   localparam [RD_W-1:0] RD_ONE = {{(RD_W - 1) {1'b0}}, 1'b1};
   localparam [TX_W-1:0] TX_ONE = {{(TX_W - 1) {1'b0}}, 1'b1};
 
@@ -51,15 +51,12 @@ module pk_aln_busy (
   // Count-down of the latest end
   // ==========================================================================
   // One counter per kind holds the clocks left until the youngest command
-  // ends, since a later command never ends sooner. Write CRCs count only to
-  // the DRAM port, where the gate line's own tail takes over.
+  // ends, since a later command never ends sooner.
   reg [RD_W-1:0] rd_left_q;
-  reg [CD_W-1:0] wr_left_q;
   reg [TX_W-1:0] tx_left_q;
   reg [TX_W-1:0] crc_left_q;
 
   wire [RD_W-1:0] rd_left_dec = (rd_left_q == {RD_W{1'b0}}) ? rd_left_q : rd_left_q - RD_ONE;
-  wire [CD_W-1:0] wr_left_dec = (wr_left_q == {CD_W{1'b0}}) ? wr_left_q : wr_left_q - CD_ONE;
   wire [TX_W-1:0] tx_left_dec = (tx_left_q == {TX_W{1'b0}}) ? tx_left_q : tx_left_q - TX_ONE;
   wire [TX_W-1:0] crc_left_dec = (crc_left_q == {TX_W{1'b0}}) ? crc_left_q : crc_left_q - TX_ONE;
 
@@ -72,14 +69,13 @@ module pk_aln_busy (
   wire [TX_W-1:0] tx_sum = {1'b0, cfg_cmd_delay} + {1'b0, cfg_wl};
   wire [TX_W-1:0] tx_span = (tx_sum > TX_LEAD) ? tx_sum - TX_LEAD : {TX_W{1'b0}};
 
-  // A write CRC's samples end in clock c + WL + WCRCL + 1, two clocks
-  // after this count runs out
-  wire [TX_W-1:0] crc_span = tx_sum + {1'b0, cfg_wcrcl} - TX_ONE;
+  // A write CRC counts to the interval after its pin interval in the same
+  // way, so an untrained gate never frees the EDC lanes sooner.
+  wire [TX_W-1:0] crc_span = tx_sum + {1'b0, cfg_wcrcl} + TX_ONE;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_left_q  <= {RD_W{1'b0}};
-      wr_left_q  <= {CD_W{1'b0}};
       tx_left_q  <= {TX_W{1'b0}};
       crc_left_q <= {TX_W{1'b0}};
     end else begin
@@ -87,12 +83,6 @@ module pk_aln_busy (
         rd_left_q <= rd_span;
       end else begin
         rd_left_q <= rd_left_dec;
-      end
-
-      if (iss_wr && (cfg_cmd_delay > wr_left_dec)) begin
-        wr_left_q <= cfg_cmd_delay;
-      end else begin
-        wr_left_q <= wr_left_dec;
       end
 
       if (iss_tx && (tx_span > tx_left_dec)) begin
@@ -113,7 +103,7 @@ module pk_aln_busy (
   // Lane busy bits
   // ==========================================================================
   wire rx_busy = (rd_left_q != {RD_W{1'b0}}) || rd_pending;
-  wire edc_busy = (wr_left_q != {CD_W{1'b0}}) || wcrc_pending;
+  wire edc_busy = (crc_left_q != {TX_W{1'b0}}) || wcrc_pending;
   wire tx_busy = (tx_left_q != {TX_W{1'b0}}) || tx_active;
 
   assign aln_busy = {{PK_EDC_LANES{rx_busy || edc_busy}}, {PK_DQ_LANES{rx_busy || tx_busy}}};
@@ -124,7 +114,7 @@ module pk_aln_busy (
   // Clear once no AFE code change two clocks later meets a burst at the
   // pins or at its position clock. The TX part is the same as above.
   wire rx_pin_busy = (rd_left_q > RD_PIN_LEFT) || rd_pos_hold;
-  wire edc_pin_busy = (crc_left_q != {TX_W{1'b0}}) || wcrc_pos_hold;
+  wire edc_pin_busy = (crc_left_q > CRC_PIN_LEFT) || wcrc_pos_hold;
 
   assign aln_pin_busy = {
     {PK_EDC_LANES{rx_pin_busy || edc_pin_busy}}, {PK_DQ_LANES{rx_pin_busy || tx_busy}}

@@ -36,9 +36,9 @@ module pk_aln_gate (
   localparam [SLOT_W-1:0] SLOT_ONE = {{(SLOT_W - 1) {1'b0}}, 1'b1};
   localparam [GW-1:0] GATE_ONE = {{(GW - 1) {1'b0}}, 1'b1};
 
-  // A tail above this leaves the youngest frame's position clock, f - 3,
-  // at least three clocks ahead
-  localparam [SLOT_W-1:0] POS_TAIL = 5;
+  // A tail above this puts the youngest frame's position clock, f - 5, two
+  // or more clocks ahead
+  localparam [SLOT_W-1:0] POS_TAIL = 7;
 
   // ==========================================================================
   // Insertion depths

@@ -29,6 +29,28 @@ module pk_aln_rx (
   localparam integer WIN_BITS = PK_WIN_SYMS * SW;
   localparam integer WIN_PAD_BITS = (COARSE_STEPS - 1) * STEP_BITS + COARSE_BITS;
 
+  // ==========================================================================
+  // Position delay
+  // ==========================================================================
+  // A position reaches the window two clocks after the PI code that came
+  // with it. A read with a trained gate is then framed with the position of
+  // a clock inside its pin interval, so the pin hold covers its framing.
+  reg [RXL*PW-1:0] pos_d1;
+  reg [RXL*PW-1:0] pos_d2;
+  reg [RXL*PW-1:0] pos_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_d1 <= {RXL * PW{1'b0}};
+      pos_d2 <= {RXL * PW{1'b0}};
+      pos_s0 <= {RXL * PW{1'b0}};
+    end else begin
+      pos_d1 <= upd_rx_pos;
+      pos_d2 <= pos_d1;
+      pos_s0 <= pos_d2;
+    end
+  end
+
   genvar l;
 
   generate
@@ -37,12 +59,9 @@ module pk_aln_rx (
       // ======================================================================
       // Input register and older words
       // ======================================================================
-      // The position is taken in the same clock as the newest word of the
-      // window, so a change applies to a whole burst.
       reg [WW-1:0] raw_s0;
       reg [WW-1:0] old1_s0;
       reg [WW-1:0] old2_s0;
-      reg [PW-1:0] pos_s0;
 
       always @(posedge clk) begin
         raw_s0  <= afe_rx_sym[l*WW+:WW];
@@ -50,13 +69,7 @@ module pk_aln_rx (
         old2_s0 <= old1_s0;
       end
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pos_s0 <= {PW{1'b0}};
-        end else begin
-          pos_s0 <= upd_rx_pos[l*PW+:PW];
-        end
-      end
+      wire [          PW-1:0] lane_pos = pos_s0[l*PW+:PW];
 
       // Oldest symbol at the bottom, padded to the last coarse step
       wire [WIN_PAD_BITS-1:0] window;
@@ -74,7 +87,7 @@ module pk_aln_rx (
       always @(*) begin
         coarse_d = {COARSE_BITS{1'b0}};
         for (step = 0; step < COARSE_STEPS; step = step + 1) begin
-          if (pos_s0[PW-1:FINE_W] == step[COARSE_W-1:0]) begin
+          if (lane_pos[PW-1:FINE_W] == step[COARSE_W-1:0]) begin
             coarse_d = window[step*STEP_BITS+:COARSE_BITS];
           end
         end
@@ -88,7 +101,7 @@ module pk_aln_rx (
         if (!rst_n) begin
           fine_s1 <= {FINE_W{1'b0}};
         end else begin
-          fine_s1 <= pos_s0[FINE_W-1:0];
+          fine_s1 <= lane_pos[FINE_W-1:0];
         end
       end
 
