@@ -40,8 +40,11 @@ module pk_aln_chk (
     input logic          rd_pending,
     input logic          wcrc_pending,
     input logic [5:0]    rd_left_q,
-    input logic [3:0]    wr_left_q,
-    input logic [4:0]    tx_left_q
+    input logic [4:0]    crc_left_q,
+    input logic [4:0]    tx_left_q,
+
+    // Position at the window
+    input logic [125:0]  rx_pos_s0
 );
 
 `include "pk_defs.vh"
@@ -58,10 +61,13 @@ module pk_aln_chk (
 
   default disable iff (!rst_n);
 
-  // The gate-in-flight test breaks the gate rule on purpose.
+  // The gate-in-flight and position-clock tests break the gate and position
+  // hold rules on purpose.
   bit gate_rule_off;
+  bit pos_rule_off;
 
   initial gate_rule_off = $test$plusargs("aln_gate_in_flight");
+  initial pos_rule_off = $test$plusargs("aln_pos_in_flight");
 
   // ==========================================================================
   // Decoded commands and frames
@@ -110,21 +116,27 @@ module pk_aln_chk (
     end
   end
 
-  // A WR's returned CRC is sampled up to clock c + WL + WCRCL + 1, and its
-  // count runs out two clocks before that
+  // A WR's returned CRC is sampled up to clock c + WL + WCRCL + 1, the pin
+  // end of its count
+  logic [4:0] wr_to_port;
+  logic [4:0] wr_to_port_dec;
   logic [6:0] crc_to_pins;
   logic [6:0] crc_to_pins_dec;
   logic [6:0] crc_pins_span;
 
+  assign wr_to_port_dec  = (wr_to_port == '0) ? '0 : wr_to_port - 5'd1;
   assign crc_to_pins_dec = (crc_to_pins == '0) ? '0 : crc_to_pins - 7'd1;
-  assign crc_pins_span   = 7'(cfg_cmd_delay) + 7'(cfg_wl) + 7'(cfg_wcrcl) - 7'd1;
+  assign crc_pins_span   = 7'(cfg_cmd_delay) + 7'(cfg_wl) + 7'(cfg_wcrcl) + 7'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_to_port  <= '0;
       crc_to_pins <= '0;
     end else if (iss_wr) begin
+      wr_to_port  <= (5'(cfg_cmd_delay) > wr_to_port_dec) ? 5'(cfg_cmd_delay) : wr_to_port_dec;
       crc_to_pins <= (crc_pins_span > crc_to_pins_dec) ? crc_pins_span : crc_to_pins_dec;
     end else begin
+      wr_to_port  <= wr_to_port_dec;
       crc_to_pins <= crc_to_pins_dec;
     end
   end
@@ -139,7 +151,7 @@ module pk_aln_chk (
 
   assign rd_busy     = rd_left_q != '0 || rd_pending;
   assign rd_unframed = rd_to_port != '0 || rd_pending;
-  assign wr_busy     = wr_left_q != '0 || wcrc_pending;
+  assign wr_busy     = crc_left_q != '0 || wcrc_pending;
   assign tx_busy     = tx_left_q != '0 || tx_active;
 
   // ==========================================================================
@@ -197,9 +209,11 @@ module pk_aln_chk (
   // A burst never lands on the spill of the burst before it
   a_tx_no_overlap: assert property (overlap == '0);
 
-  // A symbol delay changes only with no TX burst in flight
+  // A symbol delay changes only two clocks after a clock with no TX burst in
+  // flight, as the settings store holds it. A burst issued in the clock
+  // before may see the change, and takes the new delay for all its symbols.
   for (genvar l = 0; l < DQL; l++) begin : g_dly
-    a_tx_dly_idle: assert property ($changed(upd_tx_dly[l*DW+:DW]) |-> !$past(tx_busy));
+    a_tx_dly_idle: assert property ($changed(upd_tx_dly[l*DW+:DW]) |-> !$past(tx_busy, 2));
   end
 
   // ==========================================================================
@@ -209,23 +223,40 @@ module pk_aln_chk (
   // flight. EDC lanes also carry write CRCs.
   a_pos_range: assert property (pos_over == '0);
 
+  // The window takes the position driven three clocks before, which goes
+  // with the word on afe_rx_sym two clocks after it
+  logic [1:0] warm_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) warm_q <= '0;
+    else if (warm_q != 2'd3) warm_q <= warm_q + 2'd1;
+  end
+
+  a_pos_window: assert property (warm_q == 2'd3 |-> rx_pos_s0 == $past(upd_rx_pos, 3));
+
   // A position never changes from clock i + 3 of a burst up to its
-  // position clock f - 3 or the end of its pin interval, whichever is later
+  // position clock f - 5 or the end of its pin interval, whichever is later
   logic pos_any;
   logic pos_edc;
 
   assign pos_any = $changed(upd_rx_pos);
   assign pos_edc = $changed(upd_rx_pos[RXL*PW-1:DQL*PW]);
 
-  a_pos_rd_pins: assert property (pos_any |-> !($past(rd_to_pins, 2) > 7'd2));
+  a_pos_rd_pins: assert property (
+      disable iff (!rst_n || pos_rule_off)
+      pos_any |-> !($past(rd_to_pins, 2) > 7'd2)
+  );
 
-  a_pos_crc_pins: assert property (pos_edc |-> $past(crc_to_pins, 2) == '0);
+  a_pos_crc_pins: assert property (
+      disable iff (!rst_n || pos_rule_off)
+      pos_edc |-> !($past(crc_to_pins, 2) > 7'd2)
+  );
 
   longint now_q;
   longint pos_any_old;
   longint pos_edc_old;
-  logic [2:0] pos_any_d;
-  logic [2:0] pos_edc_d;
+  logic [4:0] pos_any_d;
+  logic [4:0] pos_edc_d;
   longint rd_issue[$];
   longint wr_issue[$];
 
@@ -240,10 +271,10 @@ module pk_aln_chk (
       wr_issue.delete();
     end else begin
       now_q     <= now_q + 1;
-      pos_any_d <= {pos_any_d[1:0], pos_any};
-      pos_edc_d <= {pos_edc_d[1:0], pos_edc};
-      if (pos_any_d[2]) pos_any_old <= now_q - 3;
-      if (pos_edc_d[2]) pos_edc_old <= now_q - 3;
+      pos_any_d <= {pos_any_d[3:0], pos_any};
+      pos_edc_d <= {pos_edc_d[3:0], pos_edc};
+      if (pos_any_d[4]) pos_any_old <= now_q - 5;
+      if (pos_edc_d[4]) pos_edc_old <= now_q - 5;
 
       if (frame_rd && rd_issue.size() != 0) void'(rd_issue.pop_front());
       if (frame_wcrc && wr_issue.size() != 0) void'(wr_issue.pop_front());
@@ -252,18 +283,20 @@ module pk_aln_chk (
     end
   end
 
-  // Last position change up to clock f - 3, seen in the frame clock f
+  // Last position change up to clock f - 5, seen in the frame clock f
   longint pos_any_last;
   longint pos_edc_last;
 
-  assign pos_any_last = pos_any_d[2] ? now_q - 3 : pos_any_old;
-  assign pos_edc_last = pos_edc_d[2] ? now_q - 3 : pos_edc_old;
+  assign pos_any_last = pos_any_d[4] ? now_q - 5 : pos_any_old;
+  assign pos_edc_last = pos_edc_d[4] ? now_q - 5 : pos_edc_old;
 
   a_pos_rd_frame: assert property (
+      disable iff (!rst_n || pos_rule_off)
       frame_rd && rd_issue.size() != 0 |-> pos_any_last < rd_issue[0] + 3
   );
 
   a_pos_crc_frame: assert property (
+      disable iff (!rst_n || pos_rule_off)
       frame_wcrc && wr_issue.size() != 0 |-> pos_edc_last < wr_issue[0] + 3
   );
 
@@ -307,11 +340,11 @@ module pk_aln_chk (
 
   a_rd_pins_pin: assert property (rd_to_pins > 7'd2 |-> (&aln_pin_busy));
 
-  a_crc_pins_pin: assert property (crc_to_pins != '0 |-> (&aln_pin_busy[RXL-1:DQL]));
+  a_crc_pins_pin: assert property (crc_to_pins > 7'd2 |-> (&aln_pin_busy[RXL-1:DQL]));
 
-  a_rd_frame_pin: assert property (line_rd[SLOTS-1:5] != '0 |-> (&aln_pin_busy));
+  a_rd_frame_pin: assert property (line_rd[SLOTS-1:7] != '0 |-> (&aln_pin_busy));
 
-  a_wcrc_frame_pin: assert property (line_wcrc[SLOTS-1:5] != '0 |-> (&aln_pin_busy[RXL-1:DQL]));
+  a_wcrc_frame_pin: assert property (line_wcrc[SLOTS-1:7] != '0 |-> (&aln_pin_busy[RXL-1:DQL]));
 
   a_tx_pin: assert property (tx_busy |-> (&aln_pin_busy[DQL-1:0]));
 
@@ -319,12 +352,16 @@ module pk_aln_chk (
   logic rd_pin_due;
   logic crc_pin_due;
 
-  assign rd_pin_due  = rd_to_pins > 7'd2 || line_rd[SLOTS-1:5] != '0;
-  assign crc_pin_due = crc_to_pins != '0 || line_wcrc[SLOTS-1:5] != '0;
+  assign rd_pin_due  = rd_to_pins > 7'd2 || line_rd[SLOTS-1:7] != '0;
+  assign crc_pin_due = crc_to_pins > 7'd2 || line_wcrc[SLOTS-1:7] != '0;
 
   a_dq_pin_cause: assert property ((|aln_pin_busy[DQL-1:0]) |-> rd_pin_due || tx_busy);
 
   a_edc_pin_cause: assert property ((|aln_pin_busy[RXL-1:DQL]) |-> rd_pin_due || crc_pin_due);
+
+  // Every lane held for the codes is busy too, so an engine that waits for
+  // a lane to be idle finds its probe at the AFE two clocks after its write
+  a_pin_in_busy: assert property ((aln_pin_busy & ~aln_busy) == '0);
 
   // ==========================================================================
   // Gate line bookkeeping
@@ -332,7 +369,7 @@ module pk_aln_chk (
   // A port command was issued no more than the command delay before
   a_port_rd_issued: assert property (port_rd |-> rd_to_port != '0);
 
-  a_port_wr_issued: assert property (port_wr |-> wr_left_q != '0);
+  a_port_wr_issued: assert property (port_wr |-> wr_to_port != '0);
 
   // Pattern bursts belong to a WRTR issued by the slice. Codec bursts are
   // not checked here, because the controller may break its write timing.
@@ -394,6 +431,7 @@ bind pk_aln pk_aln_chk u_pk_aln_chk (
     .rd_pending    (rd_pending),
     .wcrc_pending  (wcrc_pending),
     .rd_left_q     (u_busy.rd_left_q),
-    .wr_left_q     (u_busy.wr_left_q),
-    .tx_left_q     (u_busy.tx_left_q)
+    .crc_left_q    (u_busy.crc_left_q),
+    .tx_left_q     (u_busy.tx_left_q),
+    .rx_pos_s0     (u_rx.pos_s0)
 );

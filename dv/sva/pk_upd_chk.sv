@@ -559,13 +559,13 @@ module pk_upd_hold_chk (
   // --------------------------------------------------------------------------
   // Position clocks
   // --------------------------------------------------------------------------
-  // A burst framed in clock f takes its position in clock f - 3. The last
+  // A burst framed in clock f takes its position in clock f - 5. The last
   // code change up to that clock must come before the burst's clock i + 3.
   longint now_q;
   longint rx_change_old;
   longint edc_change_old;
-  logic [2:0] rx_any_d;
-  logic [2:0] edc_any_d;
+  logic [4:0] rx_any_d;
+  logic [4:0] edc_any_d;
   longint rd_issue[$];
   longint wr_issue[$];
 
@@ -580,10 +580,10 @@ module pk_upd_hold_chk (
       wr_issue.delete();
     end else begin
       now_q     <= now_q + 1;
-      rx_any_d  <= {rx_any_d[1:0], rx_any};
-      edc_any_d <= {edc_any_d[1:0], edc_any};
-      if (rx_any_d[2]) rx_change_old <= now_q - 3;
-      if (edc_any_d[2]) edc_change_old <= now_q - 3;
+      rx_any_d  <= {rx_any_d[3:0], rx_any};
+      edc_any_d <= {edc_any_d[3:0], edc_any};
+      if (rx_any_d[4]) rx_change_old <= now_q - 5;
+      if (edc_any_d[4]) edc_change_old <= now_q - 5;
 
       if (frame_rd && rd_issue.size() != 0) void'(rd_issue.pop_front());
       if (frame_wcrc && wr_issue.size() != 0) void'(wr_issue.pop_front());
@@ -592,12 +592,12 @@ module pk_upd_hold_chk (
     end
   end
 
-  // Change clock t - 3 seen in clock t, with t - 3 at most f - 3
+  // Change clock t - 5 seen in clock t, with t - 5 at most f - 5
   longint rx_change_last;
   longint edc_change_last;
 
-  assign rx_change_last  = rx_any_d[2] ? now_q - 3 : rx_change_old;
-  assign edc_change_last = edc_any_d[2] ? now_q - 3 : edc_change_old;
+  assign rx_change_last  = rx_any_d[4] ? now_q - 5 : rx_change_old;
+  assign edc_change_last = edc_any_d[4] ? now_q - 5 : edc_change_old;
 
   a_rd_frame_issued :
   assert property (frame_rd |-> rd_issue.size() != 0)

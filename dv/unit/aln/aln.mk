@@ -12,7 +12,7 @@ ALN_CFLAGS  ?= -O2
 ALN_VFLAGS  ?=
 
 ALN_TESTS := pos_sweep pos_skew pos_range gate_mix tag_collision \
-             gate_inflight tx_delay busy busy_pins reset_mid pin_busy swap_clock
+             gate_inflight tx_delay busy busy_pins reset_mid pin_busy swap_clock pos_clock
 
 ALN_RTL := rtl/pk_aln.v rtl/pk_aln_rx.v rtl/pk_aln_tx.v rtl/pk_aln_gate.v rtl/pk_aln_busy.v
 ALN_SVA := dv/sva/pk_aln_chk.sv

@@ -149,7 +149,8 @@ class Bench {
     issue_op_ = op;
   }
 
-  // Nothing in flight and every lane idle in the reference
+  // Nothing in flight and every lane idle in the reference for two clocks,
+  // so a setting changed now meets no held clock, as with the settings store
   bool idle() const {
     if (!port_q_.empty() || !data_q_.empty()) return false;
     for (const auto& kv : frames_) {
@@ -158,7 +159,8 @@ class Bench {
     for (const auto& kv : tx_exp_) {
       if (kv.first >= t_ && kv.second.carries) return false;
     }
-    return loose_at(t_) == 0 && (t_ == 0 || loose_at(t_ - 1) == 0);
+    return loose_at(t_) == 0 && (t_ < 1 || loose_at(t_ - 1) == 0) &&
+           (t_ < 2 || loose_at(t_ - 2) == 0);
   }
 
   void run_until_idle(int limit = 400) {
@@ -196,6 +198,7 @@ class Bench {
   int bumps() const { return bumps_; }
   int frames_seen() const { return frames_seen_; }
   int bursts_checked() const { return bursts_checked_; }
+  int bursts_whole() const { return bursts_whole_; }
   uint64_t pin_clocks() const { return pin_clocks_; }
   uint32_t pin_busy() const { return pin_now_; }
 
@@ -365,8 +368,10 @@ class Bench {
       if (z < (int64_t)t_) fail("write latency below zero in the bench");
       data_q_[z] = request;
     }
+    // A WR keeps the EDC lanes up to the clock after the pin interval of its
+    // returned CRC, whatever the gate
     if (op == OP_WR) {
-      mark_busy(i + 1, c, edc, 0);
+      mark_busy(i + 1, c + cfg_.wl + cfg_.wcrcl + 1, edc, 0);
       mark_pin(i + 1, c + cfg_.wl + cfg_.wcrcl + 1, edc);
     }
   }
@@ -391,7 +396,7 @@ class Bench {
       frames_[f].rd_tag = (op == OP_RD) ? TAG_DATA : TAG_TRAIN;
       if (frames_[f].wcrc) collisions_++;
       mark_busy(c + 1, f, all, 0);
-      mark_pin(c + 1, f - 3, all);
+      mark_pin(c + 1, f - 5, all);
 
       // The DRAM drives symbol j at 40(c + RL) + j and a lane with skew s
       // samples it as sample 40(c + RL) + s + j.
@@ -416,7 +421,7 @@ class Bench {
       frames_[f].wcrc = true;
       if (frames_[f].rd_tag != TAG_NONE) collisions_++;
       mark_busy(c + 1, f, edc, 0);
-      mark_pin(c + 1, f - 3, edc);
+      mark_pin(c + 1, f - 5, edc);
     }
   }
 
@@ -478,9 +483,9 @@ class Bench {
     }
 
     // Framed symbols: sample 40(f - 6) + position + j, with the position
-    // driven in the clock in which the newest word was on afe_rx_sym
-    if (t_ >= release_ + 3 && t_ >= 7) {
-      const auto& pos = pos_hist_[t_ - 3];
+    // driven two clocks before the newest word was on afe_rx_sym
+    if (t_ >= release_ + 5 && t_ >= 7) {
+      const auto& pos = pos_hist_[t_ - 5];
       for (int l = 0; l < RXL; l++) {
         for (int j = 0; j < NS; j++) {
           const int want = sample(l, 40 * ((int64_t)t_ - 6) + pos[l] + j);
@@ -513,6 +518,13 @@ class Bench {
     // Burst content framed at the trained positions
     auto burst = bursts_.find(t_);
     if (burst != bursts_.end()) {
+      bool same = true;
+      for (int l = 0; l < RXL; l++) {
+        for (int j = 0; j < NS; j++) {
+          same = same && get_bits(dut_->aln_rx_sym, 80 * l + 2 * j, 2) == burst->second[l][j];
+        }
+      }
+      (same ? bursts_whole_ : bursts_missed_)++;
       if (check_bursts_) {
         for (int l = 0; l < RXL; l++) {
           for (int j = 0; j < NS; j++) {
@@ -622,6 +634,8 @@ class Bench {
   int bumps_ = 0;
   int frames_seen_ = 0;
   int bursts_checked_ = 0;
+  int bursts_whole_ = 0;
+  int bursts_missed_ = 0;
   uint64_t pin_clocks_ = 0;
 };
 
@@ -906,10 +920,10 @@ static void test_busy_pins(Bench& b) {
 // Last held clock of a burst, from its DRAM port clock, by the interface
 // specification, section 8, with no symbol delay
 static int held_distance(const Config& cfg, int op) {
-  if (op == OP_RD || op == OP_RDTR) return std::max(cfg.rl + 1, cfg.gate - 3);
+  if (op == OP_RD || op == OP_RDTR) return std::max(cfg.rl + 1, cfg.gate - 5);
   if (op == OP_WRTR) return cfg.wl + 2;
   const int crc = cfg.wl + cfg.wcrcl + 1;
-  const int frame = cfg.wl + cfg.wcrcl - cfg.rl + cfg.gate - 3;
+  const int frame = cfg.wl + cfg.wcrcl - cfg.rl + cfg.gate - 5;
   return std::max({cfg.wl + 2, crc, frame});
 }
 
@@ -998,6 +1012,47 @@ static void test_swap_clock(Bench& b) {
   b.run_until_idle();
 }
 
+// Position clock: a read framed in clock f takes the position driven in
+// clock f - 5 (interface specification, section 8), so a change in f - 5
+// reaches the burst and one in f - 4 does not. Each read starts from a
+// wrong position and changes to the one that frames it whole.
+static void test_pos_clock(Bench& b) {
+  struct Case {
+    int cmd_delay, rl, wl, gate;
+  };
+  static const Case cases[] = {
+      {4, 8, 2, 12}, {4, 8, 2, 13}, {4, 8, 2, 14}, {8, 16, 8, 22}, {1, 4, 4, 8}, {8, 16, 8, 20},
+  };
+  for (const Case& k : cases) {
+    Config cfg;
+    cfg.cmd_delay = k.cmd_delay;
+    cfg.rl = k.rl;
+    cfg.wl = k.wl;
+    cfg.gate = k.gate;
+    const int right = NS * (k.rl - k.gate + 6);
+    const int wrong = right >= 8 ? right - 8 : right + 8;
+    for (int lead = 8; lead >= 2; lead--) {
+      b.run_until_idle();
+      b.set_cfg(cfg);
+      for (int l = 0; l < RXL; l++) b.set_pos(l, wrong);
+      b.run(6);
+      const uint64_t frame = b.now() + k.cmd_delay + k.gate;
+      b.issue(OP_RD);
+      b.step();
+      while (b.now() < frame - lead) b.step();
+      for (int l = 0; l < RXL; l++) b.set_pos(l, right);
+      const int whole = b.bursts_whole();
+      b.run_until_idle();
+      const bool want = lead >= 5;
+      const bool got = b.bursts_whole() != whole;
+      std::printf("pos_clock: CMD_DELAY %d RL %d GATE %d, change at f - %d: %s position\n",
+                  k.cmd_delay, k.rl, k.gate, lead, got ? "new" : "old");
+      if (got != want) b.fail("burst framed with the position of the wrong clock");
+    }
+  }
+  b.run_until_idle();
+}
+
 // Reset in mid-traffic, then commands in the first clocks after it
 static void test_reset_mid(Bench& b) {
   for (int round = 0; round < 8; round++) {
@@ -1035,6 +1090,7 @@ int main(int argc, char** argv) {
       {"tx_delay", test_tx_delay},     {"busy", test_busy},
       {"busy_pins", test_busy_pins},   {"reset_mid", test_reset_mid},
       {"pin_busy", test_pin_busy},     {"swap_clock", test_swap_clock},
+      {"pos_clock", test_pos_clock},
   };
   auto entry = tests.find(test);
   if (entry == tests.end()) {
@@ -1042,10 +1098,12 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  // The gate-in-flight test breaks the gate rule on purpose, so the
-  // checker's own assertion of that rule is switched off for it.
+  // The gate-in-flight and position-clock tests break the gate and position
+  // hold rules on purpose, so the checker's own assertions of those rules
+  // are switched off for them.
   std::vector<const char*> args(argv, argv + argc);
   if (test == "gate_inflight") args.push_back("+aln_gate_in_flight");
+  if (test == "pos_clock") args.push_back("+aln_pos_in_flight");
 
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs((int)args.size(), args.data());

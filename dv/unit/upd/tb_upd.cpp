@@ -559,10 +559,10 @@ class Bench {
         const uint64_t crc = c + cfg_.wl + cfg_.wcrcl;
         b.frame = std::max<uint64_t>(crc + gate - cfg_.rl, c + 1);
         b.held_dq = c + cfg_.wl + 3;
-        b.held_edc = std::max<uint64_t>(crc + 1, b.frame - 3);
+        b.held_edc = std::max<uint64_t>(crc + 1, b.frame - 5);
       } else {
         b.frame = c + std::max(gate, 1);
-        b.held_dq = std::max<uint64_t>(c + cfg_.rl + 1, b.frame - 3);
+        b.held_dq = std::max<uint64_t>(c + cfg_.rl + 1, b.frame - 5);
         b.held_edc = b.held_dq;
       }
       bursts_.push_back(b);
