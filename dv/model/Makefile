@@ -30,6 +30,8 @@ counterexamples:
 	$(CHECK) upd_pipeline  HOLD_FULL         'burst reaches its pin inside the AFE settle time'
 	$(CHECK) upd_pipeline  GAP_DEADLINE      'AFE code changed under a burst in flight|controller command before the AFE code change'
 	$(CHECK) upd_pipeline  SETTLE_AT_AFE     'AFE code changed under a burst in flight'
+	$(CHECK) upd_pipeline  PIN_HOLD_END      'AFE code changed under a burst in flight'
+	$(CHECK) upd_pipeline  POS_AFTER_PI      'AFE code changed under a burst in flight'
 
 clean:
 	rm -rf $(BUILD)

@@ -6,7 +6,8 @@
 # check.sh BUILD MODEL SWITCH MESSAGE  with SWITCH false it must end in MESSAGE
 #
 # MESSAGE may list alternatives separated by '|'. Variants run on one thread,
-# so the search is breadth first and the shortest trace is reported.
+# so the search is breadth first and the shortest trace is reported. The
+# shipped models use MODEL_THREADS threads, all cores when it is not set.
 set -euo pipefail
 
 build=$1
@@ -17,6 +18,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 rumur=${RUMUR:-rumur}
 cc=${CC:-gcc}
 limit=${MODEL_TIMEOUT:-300}
+threads=${MODEL_THREADS:-}
 
 command -v "$rumur" > /dev/null || { echo "FAIL $model: rumur not found"; exit 1; }
 mkdir -p "$build"
@@ -33,7 +35,7 @@ if [ -n "$switch" ]; then
 else
   name=$model
   cp "$here/$model.m" "$build/$name.m"
-  options=""
+  options=${threads:+--threads $threads}
 fi
 
 # Verifier

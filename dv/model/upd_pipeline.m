@@ -6,18 +6,21 @@
 -- Sizes
 -- ----------------------------------------------------------------------------
 -- One DQ lane and the EDC lane of its byte group. WL is below RL, so the
--- earliest burst to reach a pin after a command is a write.
+-- earliest burst to reach a pin after a command is a write. The gate is the
+-- smallest at which the position clock would fall after the last sampled
+-- interval if the position were taken with the PI code.
 const
   CMD_DLY       : 2;
   RL            : 2;
   WL            : 1;
   WCRC          : 1;
-  RX_PIPE       : 1;                    -- pins to framed burst or compared CRC
+  GATE          : RL + 5;
   SETTLE        : 4;
   ACK_LAT       : 2;
-  TRFC          : 12;
+  TRFC          : 15;
   CODES         : 2;
-  AGE_MAX       : CMD_DLY + RL + RX_PIPE;
+  FRAME_AGE     : CMD_DLY + GATE;       -- issue to frame, read and write CRC
+  AGE_MAX       : FRAME_AGE - 3;        -- latest position clock, rule removed
   PIN_MIN       : CMD_DLY + WL;
   AFE_LAT       : 2;                    -- decision clock to AFE output
   HOLD          : AFE_LAT + SETTLE - PIN_MIN - 1;
@@ -30,6 +33,8 @@ const
   HOLD_FULL     : true;     -- request held for HOLD clocks after the swap
   GAP_DEADLINE  : true;     -- engines change codes only while GAP_MARGIN is left
   SETTLE_AT_AFE : true;     -- engines count settle from the AFE output change
+  PIN_HOLD_END  : true;     -- pin busy ends two clocks before the last held clock
+  POS_AFTER_PI  : true;     -- framing takes the position two clocks after the PI
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -38,6 +43,7 @@ type
   Lane   : 0..1;
   Code   : 0..CODES-1;
   Age    : 1..AGE_MAX;
+  Tail   : 0..FRAME_AGE;
   Hist   : 1..ACK_LAT;
   Cmd    : enum {C_NOP, C_RD, C_WR, C_REF};
   UState : enum {U_IDLE, U_REQ, U_WIN, U_HOLD, U_QUIET};
@@ -58,6 +64,9 @@ var
   vpend     : boolean;
 
   flight    : array [Age] of Cmd;        -- command issued Age clocks ago
+  rd_tail   : Tail;                      -- clocks to the youngest read frame
+  crc_tail  : Tail;                      -- clocks to the youngest CRC frame
+  hold      : array [Lane] of boolean;   -- pin busy of the clock before
   gap_left  : 0..TRFC;
 
   ack_prev  : boolean;
@@ -75,21 +84,60 @@ begin
   return CMD_DLY + WL + WCRC;
 end;
 
-function leave_age(c: Cmd; l: Lane): 0..AGE_MAX;
+-- Last clock in which a burst uses its lane's codes: the write word with
+-- its spill margin, or the late-skew pin interval and the position clock
+-- of the frame, whichever is later
+function use_age(c: Cmd; l: Lane; lead: 3..5): 0..AGE_MAX;
 begin
-  if c = C_WR & l = 0 then return CMD_DLY + WL; endif;
-  return pin_age(c, l) + RX_PIPE;
+  if c = C_WR & l = 0 then return CMD_DLY + WL + 2; endif;
+  if FRAME_AGE - lead > pin_age(c, l) + 1 then return FRAME_AGE - lead; endif;
+  return pin_age(c, l) + 1;
 end;
 
--- Busy bit as the alignment unit registers it
-function busy(l: Lane): boolean;
-var seen: 0..AGE_MAX;
+-- Position clock as the alignment takes it
+function pos_lead(): 3..5;
 begin
-  if BUSY_FROM_DFI then seen := 1; else seen := CMD_DLY + 1; endif;
+  if POS_AFTER_PI then return 5; endif;
+  return 3;
+end;
+
+function seen_age(): 1..AGE_MAX;
+begin
+  if BUSY_FROM_DFI then return 1; endif;
+  return CMD_DLY + 1;
+end;
+
+-- Busy bit: up to the frame, and for a write word to its last word
+function busy(l: Lane): boolean;
+begin
   for k: Age do
-    if (flight[k] = C_RD | flight[k] = C_WR) & k >= seen &
-       k <= leave_age(flight[k], l) then
+    if k >= seen_age() & (flight[k] = C_RD | (flight[k] = C_WR & l = 1) |
+       (flight[k] = C_WR & k <= CMD_DLY + WL)) then
       return true;
+    endif;
+  end;
+  if rd_tail != 0 & rd_tail <= FRAME_AGE + 1 - seen_age() then return true; endif;
+  if l = 1 & crc_tail != 0 & crc_tail <= FRAME_AGE + 1 - seen_age() then
+    return true;
+  endif;
+  return false;
+end;
+
+-- Pin busy bit: up to two clocks before the last held clock, which the
+-- design takes with the position clock at f - 5
+function pin_busy(l: Lane): boolean;
+var last: 0..AGE_MAX;
+begin
+  for k: Age do
+    if flight[k] = C_RD | flight[k] = C_WR then
+      if PIN_HOLD_END then
+        last := use_age(flight[k], l, 5) - 2;
+      else
+        last := use_age(flight[k], l, 5) - 3;
+      endif;
+      if k >= seen_age() & k <= last then
+        return true;
+      endif;
     endif;
   end;
   return false;
@@ -114,6 +162,11 @@ begin
   return busy(0) | busy(1);
 end;
 
+function any_pin_busy(): boolean;
+begin
+  return pin_busy(0) | pin_busy(1);
+end;
+
 function req_high(): boolean;
 begin
   return us = U_REQ | us = U_WIN | us = U_HOLD;
@@ -132,14 +185,14 @@ begin
   return true;
 end;
 
--- A code change in clock t+1 corrupts every burst that is still in flight
--- and reaches its pin before the settle time has run out.
+-- A code change in clock t+1 corrupts every burst that still uses the
+-- code then, or reaches its pin before the settle time has run out.
 procedure check_change(l: Lane; cmd: Cmd);
 begin
   for k: Age do
     if (flight[k] = C_RD | flight[k] = C_WR) & k < AGE_MAX then
       if k + 1 + SETTLE > pin_age(flight[k], l) &
-         k + 1 <= leave_age(flight[k], l) then
+         k + 1 <= use_age(flight[k], l, pos_lead()) then
         error "AFE code changed under a burst in flight";
       endif;
     endif;
@@ -162,6 +215,7 @@ var
   n_prev   : array [Lane] of Code;
   n_probe  : array [Lane] of boolean;
   n_afe    : array [Lane] of Code;
+  n_hold   : array [Lane] of boolean;
   issue    : Cmd;
 begin
   req_now := req_high();
@@ -230,7 +284,7 @@ begin
     if !ack then
       error "acknowledge fell inside the update window";
     endif;
-    if !any_busy() & cmd = C_NOP then
+    if !any_pin_busy() & cmd = C_NOP then
       swap := true;
       if !vpend then
         g_pre := live;
@@ -279,12 +333,13 @@ begin
     n_shadow[1] := CODES - 1 - shadow[1];
   endif;
 
-  -- Settings store and AFE register
+  -- Settings store and AFE register, held while the lane was pin busy in
+  -- the clock before
   for l: Lane do
-    if n_live[l] != live[l] & busy(l) then
-      error "live setting of a busy lane changed";
-    endif;
-    if probe[l] then
+    n_hold[l] := pin_busy(l);
+    if hold[l] then
+      n_afe[l] := afe[l];
+    elsif probe[l] then
       n_afe[l] := CODES - 1 - live[l];
     else
       n_afe[l] := live[l];
@@ -301,6 +356,7 @@ begin
   prev := n_prev;
   probe := n_probe;
   afe := n_afe;
+  hold := n_hold;
 
   -- Bursts
   for k: Age do
@@ -313,6 +369,16 @@ begin
     flight[1] := C_NOP;
   else
     flight[1] := issue;
+  endif;
+  if issue = C_RD then
+    rd_tail := FRAME_AGE;
+  elsif rd_tail != 0 then
+    rd_tail := rd_tail - 1;
+  endif;
+  if issue = C_WR then
+    crc_tail := FRAME_AGE;
+  elsif crc_tail != 0 then
+    crc_tail := crc_tail - 1;
   endif;
 
   -- Refresh gap
@@ -354,11 +420,14 @@ begin
     probe[l] := false;
     afe[l] := 0;
     afe_age[l] := SETTLE;
+    hold[l] := false;
   end;
   vpend := false;
   for k: Age do
     flight[k] := C_NOP;
   end;
+  rd_tail := 0;
+  crc_tail := 0;
   gap_left := 0;
   ack_prev := false;
   for k: Hist do
@@ -390,7 +459,7 @@ begin
   case N_ROLLBACK0, N_ROLLBACK1, N_ROLLBACK_BOTH:
     return vpend & !any_busy() & !probe[0] & !probe[1];
   case N_RDTR:
-    return gap_left > last_change() + AGE_MAX &
+    return gap_left > last_change() + FRAME_AGE &
            afe_age[0] + pin_age(C_RD, 0) >= SETTLE &
            afe_age[1] + pin_age(C_RD, 1) >= SETTLE &
            (!SETTLE_AT_AFE | (!pending(0) & !pending(1)));
