@@ -179,7 +179,10 @@ state on ``upd_retrain_state``, as the two tables below list.
 Bit  Event on ``upd_evt``
 ===  =====================================================
 0    Response timeout, request withdrawn
-1    No swap clock up to and including *g* + WIN_DEADLINE
+1    Tracking window ended without a swap, with no swap
+     clock up to and including the clock WIN_DEADLINE
+     clocks after the grant or with the acknowledge low
+     before the swap
 2    Acknowledge sampled while the request was low
 3    Escalation stopped at RETRAIN_LIMIT
 4    Swap

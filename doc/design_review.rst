@@ -39,8 +39,8 @@ not yet written is listed in the known issues of the README.
      - A write's CRC still on the EDC lanes at the swap gives a false CRC
        failure or pushes the window past its deadline.
      - Serious
-     - A WR keeps both EDC lanes busy until its CRC word is compared, and the
-       window drains it before the swap.
+     - A WR holds the codes of both EDC lanes until its returned CRC has been
+       sampled and its position taken, and the swap waits for that.
      - ``edc_busy``
    * - 4
      - With a five-register write path and a command that reached the DRAM
@@ -207,8 +207,8 @@ gives the outcome for each.
        probe, and the lane's AFE code falls back to live while the
        controller's burst is in flight.
      - Serious
-     - The settings store keeps a lane's AFE codes while the lane is busy,
-       and a read keeps its lanes busy until its burst has left the pins,
+     - The settings store keeps a lane's AFE codes while a burst holds the
+       lane, and a read holds its lanes until its burst has left the pins,
        whatever the gate delay holds.
      - ``eye_scan_command``, ``cmd_in_training``
    * - R4
@@ -230,3 +230,58 @@ gives the outcome for each.
        summed at over TRACK changes, and is dropped only at a retrain. A
        parameter without one takes its first one-sided sum as the reference.
      - ``track_config_change``, ``dft.mk dft-model-ends``
+   * - R6
+     - CMD_DELAY 4, WL 1, RL 16, WCRCL 4, GATE 21: a WR driven in DFI clock
+       100 pushes its expected CRC at the end of clock 103. With no busy lane
+       defined in the interface, "idle for 4 clocks" read as no burst at the
+       pins flushes it, and a legal WR counts as a failed CRC.
+     - Serious
+     - The interface specification defines a busy lane beside the held
+       clocks (section 8), and the write-CRC flush and the eye-scan restart
+       refer to it. A WR keeps the EDC lanes busy at least to its CRC's pin
+       interval, so no held lane is idle.
+     - ``edc_busy``, ``traffic`` (exact CRC counts), ``a_pin_in_busy``
+   * - R7
+     - CMD_DELAY 8, RL 16, GATE 21: the swap after a RD at 99 changes live in
+       126, while the read is framed at 129 and returned at 134, against
+       "no live setting changes while a burst is in flight".
+     - Serious
+     - No change to the swap. Section 8 of the interface specification judges
+       both requirement invariants on the AFE outputs and the position that
+       the alignment uses, over the clocks that a burst holds, and says what
+       "in flight" and "the pin's pipeline" mean there.
+     - ``pk_upd_hold_chk`` in every top-level run, ``update_cost_max``
+   * - R8
+     - CMD_DELAY 4, RL 16, WL 1, SETTLE 13, GATE 22: a window after a RD
+       blocks 33 clocks, two above the floor RL + SETTLE - min(RL, WL) + 3,
+       because the position was taken at *f* - 3. Twelve reachable settings
+       missed 32.
+     - Serious
+     - The position is taken two clocks after the PI code, so a read with a
+       trained gate holds its lanes only to *c* + RL + 1. Only RL 16, WL 1
+       and SETTLE 15 miss the bound, at 33 clocks, which is the floor.
+     - ``swap_clock``, ``pos_clock``, ``update_cost_max``,
+       ``update_cost_settle``, pipeline model rules C12 and C13
+   * - R9
+     - CMD_DELAY 8, RL 16, WL 8, WCRCL 4, GATE 22: a WR before the grant
+       allows the swap at *g* + 22, which the text called "no sooner than"
+       *g* + 26. The window's end without a swap was worded "with a lane
+       busy".
+     - Minor
+     - "At most", and "no swap clock up to and including *g* +
+       WIN_DEADLINE" in the protocol and in ``upd_evt`` bit 1.
+     - ``swap_clock``
+   * - R10
+     - RESTORE_GATE 49, RL 4, WL 8, WCRCL 8, CMD_DELAY 8: a WR before the
+       grant puts the swap at *g* + 65, so every window reaches the default
+       deadline with a controller that keeps every rule.
+     - Minor
+     - The claim is made only for a gate of RL + 4 to RL + 6.
+     - ``pin_busy`` (gates up to 40)
+   * - R11
+     - RESP_TIMEOUT 256: a request withdrawn for a retrain after 11 clocks
+       contradicts "high for exactly RESP_TIMEOUT clocks".
+     - Minor
+     - The rule covers a request that is neither granted nor withdrawn for a
+       retrain.
+     - ``zero_fields``, ``retrain_bound``

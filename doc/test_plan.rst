@@ -17,6 +17,10 @@ what each test checks itself:
 
 1. No RX PI code, threshold code or TX PI code of a lane changes while a burst
    of that lane is in flight or within the settle time before it is sampled.
+   A burst is in flight over the clocks that it holds (interface
+   specification, section 8). The bound checker ``pk_upd_hold_chk`` also
+   checks the positions and symbol delays, which are not ports, and the
+   position clock of every frame.
 2. Read data equals written data whenever the channel model reports the eye
    open at the slice's AFE settings, and ``dfi_rddata_err`` is then low.
 3. Every tracking request ends in a grant and a swap that changes the AFE codes

@@ -591,7 +591,8 @@ a_backoff           After a timeout or a deadline the next request waits
                     tracking or eye-scan request (H4)
 a_swap_window       A swap happens only in a granted tracking window with the
                     acknowledge high
-a_swap_idle         No swap with a lane busy or a burst command in its clock
+a_swap_idle         No swap with a bit of ``aln_pin_busy`` high or a burst
+                    command in its clock
 a_swap_once         At most one swap in a request
 a_response_bound    A request without a grant is withdrawn within
                     RESP_TIMEOUT clocks
@@ -624,7 +625,9 @@ a_count_clear       The count and the stop clear only in the clock after
 
 Every request therefore ends: in a swap and its hold, in a timeout or
 withdrawal without a swap, in a flagged deadline, or for a retrain or eye
-scan when the job is done. A cover run reaches a swap exactly ACK_LATENCY + 1
+scan when the job is done. The bounds are taken from the acting values of
+RESP_TIMEOUT, WIN_DEADLINE and ACK_LATENCY, and the run ``prove_zero`` proves
+the same wrapper with all three at 0, which act as 1. A cover run reaches a swap exactly ACK_LATENCY + 1
 clocks after the rise, so the progress bound is tight. Another reaches a run
 with ``mon_all_clear`` high and a count above zero.
 
@@ -856,6 +859,7 @@ pk_cod_wq.cover             Cover         Pass      1
 pk_seq_cmd.prove            k-induction   Pass      8
 pk_seq_cmd.cover            Cover         Pass      3
 pk_upd_ctl.prove            PDR           Pass      7
+pk_upd_ctl.prove_zero       PDR           Pass      9
 pk_upd_ctl.progress         PDR           Pass      6
 pk_upd_ctl.cover            Cover         Pass      4
 pk_upd_ctl.progress_cover   Cover         Pass      2
@@ -874,7 +878,9 @@ pk_seq_ref.cover            Cover         Pass      50
 The first 18 runs pass in 69 seconds, with a load average of about 3 on the
 machine. With the two retrain count assertions added, ``pk_upd_ctl.prove``
 took 29 seconds and ``pk_upd_ctl.progress`` 48 seconds, at a load average
-of about 12, and all 20 runs passed. The two REF runs were timed with a load average of about 40, and
+of about 12, and all 20 runs passed. After the position clock moved to *f* - 5, the
+update controller's five runs and the gate line's two were run again one at
+a time and passed, ``pk_aln_gate.prove`` in 37 seconds. The two REF runs were timed with a load average of about 40, and
 the proof took 9 seconds of processor time when run alone. The times vary
 with the load, the gate line proof from 10 to over
 170 seconds. The store run spends about 25 seconds reading the full-size
@@ -943,6 +949,7 @@ ctl_swap_silent      Swap not flagged                              6      a_swap
 ctl_early_timeout    Response timeout of 2 clocks                  6      a_no_timeout, a_timeout_event
 ctl_clear_in_run     All-clear clears the count inside a run       6      a_count_kept
 ctl_clear_on_start   TRAIN_START clears the count                  8      a_count_clear
+ctl_zero_timeout     RESP_TIMEOUT 0 taken as 65,536 clocks         4      a_response_bound
 store_restore        Restore keeps previous                        2      a_restore
 store_load           Training load keeps previous                  2      a_load
 store_rollback       Rollback restores shadow                      3      a_rollback, a_rollback_exact
@@ -1005,7 +1012,56 @@ hand_tail_lost       No REF after a job that ends before one       8      a_hand
 
 The bound checkers ran with the unit testbenches of the alignment unit (10
 tests), the codec (16 tests) and the update controller (14 tests) under
-Verilator and under the simulator, and every test passed. With a fault in a
+Verilator and under the simulator, and every test passed. The alignment
+testbench now has 13 tests and the update controller's 17, which were run
+under Verilator only.
+
+The held clocks of the interface specification, section 8, are asserted at
+two levels. The alignment checker (``pk_aln_chk``) checks both busy vectors
+and the position timing against the issued commands and the gate line, in
+the alignment testbench and in every top-level run. The slice checker
+``pk_upd_hold_chk`` checks the AFE outputs and positions of every top-level
+run against the issued commands and the frames. Their assertions for this
+rule are listed in the table below.
+
+===========================  ====================================================
+Assertion                    Property
+===========================  ====================================================
+a_pos_window                 The window uses the position of three clocks
+                             before, which with its word two clocks later
+                             makes the position clock *f* - 5
+a_pos_rd_pins,               No position change two clocks after a clock in
+a_pos_crc_pins               which a read or write CRC is still more than two
+                             clocks from the end of its pin interval
+a_pos_rd_frame,              The last position change up to clock *f* - 5 of a
+a_pos_crc_frame              frame comes before clock *i* + 3 of its command
+a_iss_rd_pin, a_iss_tx_pin,  ``aln_pin_busy`` high from the clock after the
+a_iss_wr_pin, a_tx_pin       issue clock and while write data is in flight
+a_rd_pins_pin,               ``aln_pin_busy`` high up to two clocks before the
+a_crc_pins_pin               end of a read's or write CRC's pin interval
+a_rd_frame_pin,              ``aln_pin_busy`` high while a frame is more than
+a_wcrc_frame_pin             six clocks from leaving the gate line
+a_dq_pin_cause,              ``aln_pin_busy`` high only for one of the causes
+a_edc_pin_cause              above
+a_pin_in_busy                Every bit of ``aln_pin_busy`` is also set in
+                             ``aln_busy``
+a_tx_dly_idle                A symbol delay changes only two clocks after a
+                             clock with no TX burst in flight, the store's rule
+a_rx_pins_held,              No AFE code of a lane changes from clock *i* + 3
+a_crc_pins_held,             of a read, WR or WRTR up to its last sampled or
+a_tx_pins_held               transmitted interval (``pk_upd_hold_chk``)
+a_rd_position_held,          No RX code changes from clock *i* + 3 of a burst
+a_wcrc_position_held         up to its position clock (``pk_upd_hold_chk``)
+===========================  ====================================================
+
+The alignment tests ``pin_busy``, ``swap_clock`` and ``pos_clock`` and the
+update test ``zero_fields`` are described with the rules they pin down in
+the Pathankot-PHY Update Protocol, section 8. ``pos_clock`` moves positions
+under a read on purpose, so it runs with the position assertions of
+``pk_aln_chk`` switched off by a plusarg and relies on its own framed-data
+check. With the position taken in the same clock as the PI code, in a copy
+of the RTL, ``pos_clock``, ``pos_sweep``, ``pos_skew`` and ``pos_range``
+fail, and with the checker bound ``a_pos_window`` stops them first. With a fault in a
 copy of the RTL, the simulator stopped on the checker's assertion
 (``a_collision`` for a dropped collision flag, ``a_rollback`` and
 ``a_rollback_exact`` for a rollback that restored shadow).
