@@ -42,9 +42,6 @@ static const int THU_RESET  = 88;
 static const int THL_RESET  = 40;
 static const int TXPH_RESET = 512;
 
-// Framing after the read burst reaches the pins, in clocks
-static const int FRAME_LAT = 6;
-
 // Bucket ends that make the monitor's all-clear
 static const int QUIET_DONE = 16;
 
@@ -131,14 +128,18 @@ struct Config {
   int pin_min() const { return cmd_delay + std::min(rl, wl); }
   int hold() const { return std::max(2, settle + 1 - pin_min()); }
   int quiet() const { return std::max(1, ack_latency); }
+  int response() const { return std::max(1, resp_timeout); }
+  int deadline() const { return std::max(1, win_deadline); }
 };
 
-// A burst in flight on the bench
+// A burst in flight on the bench. The held clocks are those of the
+// interface specification, section 8, with a symbol delay on the DQ lanes.
 struct Burst {
   uint64_t issue;
   uint64_t pin;
-  uint64_t leave_dq;
-  uint64_t leave_edc;
+  uint64_t held_dq;
+  uint64_t held_edc;
+  uint64_t frame;
   bool     write;
 };
 
@@ -180,7 +181,7 @@ class Bench {
     dut_->seq_gap_start = 0;
     dut_->seq_lane_dead = 0;
     dut_->seq_restore = 0;
-    dut_->aln_busy = 0;
+    dut_->aln_pin_busy = 0;
     // The busy model below already covers the issue clock
     dut_->seq_iss_valid = 0;
     dut_->seq_iss_op = 0;
@@ -271,7 +272,7 @@ class Bench {
   enum class Answer { Prompt, Never, After };
   void answer(Answer mode, int delay = 1, int after = 0) {
     answer_ = mode;
-    ack_delay_ = std::max(1, std::min(delay, cfg_.quiet()));
+    ack_delay_ = std::max(0, std::min(delay, cfg_.quiet()));
     ack_after_ = after;
   }
   // Acknowledge dropped in the first clock with the request low
@@ -499,6 +500,9 @@ class Bench {
     dut_->cfg_trk_en = cfg_.trk_en;
   }
 
+  // A delay of zero answers the request in its own clock
+  bool seen_req(bool req_now) const { return ack_delay_ == 0 ? req_now : req_hist_[ack_delay_ - 1]; }
+
   void drive() {
     const bool req_now = !in_reset_ && dut_->dfi_phyupd_req;
 
@@ -508,13 +512,13 @@ class Bench {
       want_ = false;
       seen_ = 0;
     } else {
-      const bool seen = req_hist_[ack_delay_ - 1];
+      const bool seen = seen_req(req_now);
       seen_ = seen ? seen_ + 1 : 0;
       if (!ack_) {
         want_ = answer_ == Answer::Prompt || (answer_ == Answer::After && seen_ > ack_after_);
       }
     }
-    bool ack = !in_reset_ && want_ && req_hist_[ack_delay_ - 1] && (!fast_drop_ || req_now);
+    bool ack = !in_reset_ && want_ && seen_req(req_now) && (!fast_drop_ || req_now);
     held_ = (ack && req_now) ? held_ + 1 : 0;
     if (drop_early_ > 0 && held_ > drop_early_) ack = false;
     if (raw_ack_ && !ack && stick_ > 0 && !in_reset_) stuck_ = stick_;
@@ -546,21 +550,32 @@ class Bench {
     }
     if (op != 0) {
       Burst b;
+      const uint64_t c = t_ + cfg_.cmd_delay;
+      const int gate = dut_->upd_gate;
       b.issue = t_;
       b.write = op == OP_WR;
-      b.pin = t_ + cfg_.cmd_delay + (b.write ? cfg_.wl : cfg_.rl);
-      b.leave_dq = b.write ? b.pin : b.pin + FRAME_LAT;
-      b.leave_edc = b.write ? b.pin + cfg_.wcrcl + FRAME_LAT : b.leave_dq;
+      b.pin = c + (b.write ? cfg_.wl : cfg_.rl);
+      if (b.write) {
+        const uint64_t crc = c + cfg_.wl + cfg_.wcrcl;
+        b.frame = std::max<uint64_t>(crc + gate - cfg_.rl, c + 1);
+        b.held_dq = c + cfg_.wl + 3;
+        b.held_edc = std::max<uint64_t>(crc + 1, b.frame - 5);
+      } else {
+        b.frame = c + std::max(gate, 1);
+        b.held_dq = std::max<uint64_t>(c + cfg_.rl + 1, b.frame - 5);
+        b.held_edc = b.held_dq;
+      }
       bursts_.push_back(b);
     }
 
-    // Busy bits from the issue clock on, this clock included
+    // Pin busy bits from the issue clock on, this clock included, up to two
+    // clocks before the last held clock
     uint32_t busy = 0;
     for (const Burst& b : bursts_) {
-      if (b.issue <= t_ && t_ <= b.leave_dq) busy |= (1u << DQL) - 1;
-      if (b.issue <= t_ && t_ <= b.leave_edc) busy |= 3u << DQL;
+      if (b.issue <= t_ && t_ + 2 <= b.held_dq) busy |= (1u << DQL) - 1;
+      if (b.issue <= t_ && t_ + 2 <= b.held_edc) busy |= 3u << DQL;
     }
-    dut_->aln_busy = busy;
+    dut_->aln_pin_busy = busy;
     busy_now_ = busy;
 
     // Refresh gap as the sequencer shows it, from the clock after the REF
@@ -712,10 +727,10 @@ class Bench {
       grant_at_ = t_;
       grant_type_ = dut_->dfi_phyupd_type;
       if (grant_type_ != TYPE_TRACK) job_left_ = job_len_;
-      check(req_age_ < (uint64_t)cfg_.resp_timeout, "grant after the response timeout");
+      check(req_age_ < (uint64_t)cfg_.response(), "grant after the response timeout");
     }
     if (req && !granted_) {
-      check(req_age_ < (uint64_t)cfg_.resp_timeout, "request held past the response timeout");
+      check(req_age_ < (uint64_t)cfg_.response(), "request held past the response timeout");
     }
     if (req) req_age_++;
 
@@ -757,7 +772,7 @@ class Bench {
         if (!granted_) withdrawals_++;
         check(live_ == rise_live_ || rolled_since_rise_, "live changed by a request without a swap");
         if (granted_) {
-          check(t_ - grant_at_ <= (uint64_t)cfg_.win_deadline + 1, "window past its deadline");
+          check(t_ - grant_at_ <= (uint64_t)cfg_.deadline() + 1, "window past its deadline");
         }
       }
       rolled_since_rise_ = false;
@@ -774,11 +789,13 @@ class Bench {
     step_models();
   }
 
+  // The bench raises the busy bits in the issue clock, one clock sooner
+  // than the alignment unit, so a burst holds its codes from issue + 2
   void afe_changed(int l) {
     const bool dq = l < DQL;
     for (const Burst& b : bursts_) {
-      const uint64_t leave = dq ? b.leave_dq : b.leave_edc;
-      if (b.issue <= t_ && t_ <= leave) {
+      const uint64_t held = dq ? b.held_dq : b.held_edc;
+      if (b.issue + 2 <= t_ && t_ <= held) {
         fail("AFE code of lane " + std::to_string(l) + " changed under a burst in flight");
       }
     }
@@ -829,7 +846,8 @@ class Bench {
         }
       }
     }
-    while (!bursts_.empty() && bursts_.front().leave_edc < t_ && bursts_.front().leave_dq < t_) {
+    while (!bursts_.empty() && bursts_.front().held_edc < t_ && bursts_.front().held_dq < t_ &&
+           bursts_.front().frame < t_) {
       bursts_.pop_front();
     }
 
@@ -867,7 +885,7 @@ class Bench {
     const bool clear = model_quiet_ == QUIET_DONE;
     bool report = false;
     for (const Burst& b : bursts_) {
-      if ((b.write ? b.leave_edc : b.leave_dq) == t_) report = true;
+      if (b.frame == t_) report = true;
     }
 
     if (clear && running_) clear_in_run_ = true;
@@ -1205,6 +1223,53 @@ static void test_swap_with_command(Bench& b) {
   b.check(b.live() == before, "live changed at a deadline");
   b.break_rule5(false);
   b.run_until([&] { return b.swaps() == 1; }, 600, "swap after the deadline");
+}
+
+// RESP_TIMEOUT 0 and WIN_DEADLINE 0 act as 1 (interface specification,
+// section 9.9), with the bound checker watching. A request without a grant
+// is high for exactly one clock, and a window ends at the first clock after
+// the grant in which the lanes are busy.
+static void test_zero_fields(Bench& b) {
+  b.cfg().resp_timeout = 0;
+  b.cfg().backoff = 4;
+  b.apply();
+  b.traffic(0.3);
+  b.answer(Bench::Answer::Never);
+  nudge(b, 2);
+  b.update_req();
+  for (int n = 1; n <= 5; n++) {
+    b.run_until([&] { return b.req(); }, 200, "request");
+    const uint64_t rise = b.now();
+    b.run_until([&] { return !b.req(); }, 10, "withdrawal");
+    b.check(b.now() - rise == 1, "request without a grant high for other than one clock");
+    b.run(2);
+    b.check(b.timeouts() == n, "timeout not flagged");
+  }
+
+  // An acknowledge in the one clock of the request is a grant
+  b.answer(Bench::Answer::Prompt, 0);
+  b.cfg().ack_latency = 1;
+  b.apply();
+  b.run_until([&] { return b.swaps() == 1; }, 200, "swap with RESP_TIMEOUT 0");
+  wait_idle(b, 100);
+  b.ref();
+  b.run(b.cfg().trfc + 2);
+
+  // WIN_DEADLINE 0 with ACK_LATENCY 0 and an acknowledge at once: reads in
+  // every clock reach the deadline, an idle controller gets the swap
+  b.cfg().resp_timeout = 40;
+  b.cfg().win_deadline = 0;
+  b.cfg().ack_latency = 0;
+  b.apply();
+  b.traffic(1.0);
+  nudge(b, 4);
+  b.update_req();
+  b.run_until([&] { return b.deadlines() == 2; }, 400, "two deadlines with reads in every clock");
+  b.check(b.swaps() == 1, "swap with reads in every clock");
+  b.traffic(0.0);
+  b.run_until([&] { return b.swaps() == 2; }, 400, "swap with WIN_DEADLINE 0 and no reads");
+  wait_idle(b, 100);
+  b.check(b.deadlines() >= 2, "deadline count lost");
 }
 
 // C9 and the hold rule over latency settings
@@ -1587,6 +1652,7 @@ int main(int argc, char** argv) {
       {"no_change", test_no_change},
       {"broken_ack", test_broken_ack},
       {"reset_mid", test_reset_mid},
+      {"zero_fields", test_zero_fields},
   };
   auto entry = tests.find(test);
   if (entry == tests.end()) {
