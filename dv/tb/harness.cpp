@@ -601,8 +601,10 @@ void Harness::check_flights() {
 // ============================================================================
 // Update invariant
 // ============================================================================
-// Every request ends in a grant and a swap, or in a withdrawal with the live
-// codes kept. A tracking swap changes the codes in one clock at most.
+// Every request ends in a grant or in a withdrawal with the live codes kept.
+// A tracking swap changes the codes in one clock at most. A granted window
+// counts as a swap only when its codes changed, because a window that ends
+// at its deadline or on an early acknowledge keeps live as it was.
 void Harness::check_update() {
   const int64_t clock = static_cast<int64_t>(clock_);
   const bool    req   = phyupd_req();
@@ -630,7 +632,8 @@ void Harness::check_update() {
   if (update_.type != 0) return;
 
   if (update_.granted) {
-    ++update_swaps_;
+    ++update_grants_;
+    if (update_.change_clocks == 1) ++update_swaps_;
     check(update_.change_clocks <= 1,
           "update: tracking window from clock %lld changed AFE codes in %d clocks, not in one swap",
           static_cast<long long>(update_.rise), update_.change_clocks);

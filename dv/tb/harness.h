@@ -222,7 +222,8 @@ class Harness {
   // In-flight and update invariants
   uint64_t invariant_bursts() const { return invariant_bursts_; }
   uint64_t update_requests() const { return update_requests_; }
-  uint64_t update_swaps() const { return update_swaps_; }
+  uint64_t update_grants() const { return update_grants_; }  // granted tracking windows
+  uint64_t update_swaps() const { return update_swaps_; }    // those that changed the codes
   uint64_t update_timeouts() const { return update_timeouts_; }
 
   // Expected AFE codes of some lanes after the next granted tracking window
@@ -316,6 +317,7 @@ class Harness {
   uint64_t           invariant_bursts_ = 0;
   UpdateTrack        update_;
   uint64_t           update_requests_ = 0;
+  uint64_t           update_grants_   = 0;
   uint64_t           update_swaps_    = 0;
   uint64_t           update_timeouts_ = 0;
   AfeCodes           expected_swap_;
