@@ -2132,8 +2132,10 @@ int test_alarm_retrain(const TestArgs& args) {
 // ============================================================================
 // alarm_mid_update
 // ============================================================================
-// The crossing read is issued just before the request rises and returns
-// inside the window, which the reads queued behind it keep open.
+// The crossing read is the RD on the DRAM port in the clock the request
+// rises, so it was driven CMD_DELAY + 1 clocks before the rise. A RD in every
+// clock up to the grant holds the swap until 16 clocks after the last of them
+// at this timing, and the lane window crosses 4 clocks before the fall.
 int test_alarm_mid_update(const TestArgs& args) {
   const char* test = "alarm_mid_update";
   Bench       b(args);
@@ -2175,9 +2177,11 @@ int test_alarm_mid_update(const TestArgs& args) {
 
   int64_t armed = b.now();
   bool    sent  = false;
-  for (uint32_t i = 0; i < 6; ++i) ctrl.read(kOld + 64u * i);
-  b.inject.read_plan = [&](int64_t clock, uint32_t, PairPlan& plan) {
-    if (sent || clock - b.h.timing().dfi_to_dram() < armed) return false;
+  ctrl.config().stream_base  = kOld;
+  ctrl.config().stream_count = 16;
+  ctrl.config().stream       = kOpRd;
+  b.inject.read_plan = [&](int64_t, uint32_t, PairPlan& plan) {
+    if (sent || !b.h.phyupd_req() || b.h.phyupd_type() != kTypeTrack) return false;
     sent = true;
     plan = illegal_pair(b, lane);
     return true;
@@ -2185,6 +2189,7 @@ int test_alarm_mid_update(const TestArgs& args) {
   b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
   const Request* retrain = wait_rise(b, kTypeRetrain, armed, 3000);
   b.inject.read_plan     = nullptr;
+  ctrl.config().stream   = kOpNop;
   const Request* window  = b.watch.last(kTypeTrack);
   int64_t        crossing = b.ref.crossing();
   if (b.h.check(retrain && window && crossing >= 0, "%s: no crossing, window or retrain request",
