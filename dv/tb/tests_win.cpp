@@ -47,6 +47,8 @@ struct Window {
   int64_t release        = -1;  // first clock with the acknowledge low from the fall on
   int64_t last_cmd       = -1;  // controller's last command before the grant
   int     last_op        = 0;
+  int64_t last_rd        = -1;  // its last RD and WR before the grant
+  int64_t last_wr        = -1;
   int64_t first_cmd      = -1;  // its first command from the release on
   int     first_op       = 0;
   int64_t change         = -1;  // first AFE change from the grant on
@@ -97,6 +99,8 @@ class WindowWatch {
   std::vector<int64_t>      writes_;  // DRAM clocks of WR not yet judged
   int64_t                   last_cmd_ = -1;
   int                       last_op_  = 0;
+  int64_t                   last_rd_  = -1;
+  int64_t                   last_wr_  = -1;
   bool                      req_q_    = false;
 };
 
@@ -149,6 +153,8 @@ void WindowWatch::step() {
     window->grant    = clock;
     window->last_cmd = last_cmd_;
     window->last_op  = last_op_;
+    window->last_rd  = last_rd_;
+    window->last_wr  = last_wr_;
     if (on_grant) on_grant(*window);
   }
   if (window && !req && req_q_) window->fall = clock;
@@ -172,6 +178,8 @@ void WindowWatch::step() {
       last_ref = clock;
       if (window && !window->resumed()) ++window->refreshes;
     }
+    if (op == kOpRd) last_rd_ = clock;
+    if (op == kOpWr) last_wr_ = clock;
     last_cmd_ = clock;
     last_op_  = op;
   }
@@ -371,6 +379,14 @@ class Overrides {
     return expect;
   }
 
+  // Any DQ lane with a non-zero TX symbol delay in live
+  bool symbol_delay() const {
+    for (int lane = 0; lane < kTxLanes; ++lane) {
+      if (live_[lane].write_phase >> 6) return true;
+    }
+    return false;
+  }
+
   // Live, previous and shadow registers of the lanes of the last change
   void check_registers(const char* test, bool swapped) {
     for (int lane : lanes_) {
@@ -466,14 +482,42 @@ SliceTiming make_timing(int cmd_delay, int rl, int wl, int wcrcl, int settle) {
   return t;
 }
 
-// Blocked clocks by the busy rule and the request hold, last command `op` in
-// the clock before the grant. A restored write phase has a symbol delay, so a
-// WR keeps its DQ lanes busy to c + WL + 1.
-int rule_cost(const CostCase& c, int op) {
-  const SliceTiming& t    = c.timing;
-  int                busy = op == kOpWr ? std::max(t.wl + 1, t.wl + t.wcrcl - t.rl + c.gate)
-                                        : std::max(c.gate, t.rl + 1);
-  return t.cmd_delay + busy + hold_clocks(t) + 3;
+// Distance L - c from a burst's DRAM port clock to its last held clock
+int held_distance(const SliceTiming& t, int gate, int op, bool symbol_delay) {
+  if (op == kOpRd) return std::max(t.rl + 1, gate - 5);
+  int dq  = t.wl + (symbol_delay ? 3 : 2);
+  int edc = std::max(t.wl + t.wcrcl + 1, t.wl + t.wcrcl - t.rl + gate - 5);
+  return std::max(dq, edc);
+}
+
+// Swap clock, fall and blocked clocks of a window by the interface
+// specification, section 5.3, from the controller's commands before the grant
+struct WindowCost {
+  int64_t swap    = -1;
+  int64_t fall    = -1;
+  int     blocked = -1;
+};
+
+WindowCost spec_cost(const SliceTiming& t, int gate, bool symbol_delay, const Window& w) {
+  WindowCost cost;
+  cost.swap = w.grant + 1;
+  if (w.last_rd >= 0) {
+    int64_t port = w.last_rd + 1 + t.cmd_delay;
+    cost.swap    = std::max(cost.swap, port + held_distance(t, gate, kOpRd, symbol_delay) - 1);
+  }
+  if (w.last_wr >= 0) {
+    int64_t port = w.last_wr + 1 + t.cmd_delay;
+    cost.swap    = std::max(cost.swap, port + held_distance(t, gate, kOpWr, symbol_delay) - 1);
+  }
+  cost.fall    = cost.swap + hold_clocks(t) + 1;
+  cost.blocked = static_cast<int>(cost.fall - std::max(w.last_cmd, w.rise - 1));
+  return cost;
+}
+
+// The same for a burst `op` in the clock before the grant
+int rule_cost(const CostCase& c, int op, bool symbol_delay) {
+  const SliceTiming& t = c.timing;
+  return t.cmd_delay + held_distance(t, c.gate, op, symbol_delay) + hold_clocks(t) + 1;
 }
 
 // UPDATE_REQ is written only between the controller's refresh gaps, so that
@@ -501,7 +545,8 @@ int run_cost(const TestArgs& args, const CostCase& c, int updates, const char* t
   b.h.run(200);
   clear_irq(b);
 
-  int swaps = 0;
+  const bool first_delay = overrides.symbol_delay();
+  int        swaps = 0, inexact = 0;
   for (int update = 0; update < updates; ++update) {
     bool away = b.h.run_until(
         [&] {
@@ -511,7 +556,8 @@ int run_cost(const TestArgs& args, const CostCase& c, int updates, const char* t
         static_cast<uint64_t>(2 * t.trefi));
     if (!b.h.check(away, "%s: no clock away from refresh before update %d", test, update)) break;
 
-    AfeCodes expect = overrides.next(update);
+    const bool symbol_delay = overrides.symbol_delay();
+    AfeCodes   expect       = overrides.next(update);
     b.h.expect_swap(expect);
     size_t index = b.watch.windows.size();
     b.apb().wr(PK_REG_CTRL, PK_CTRL_UPDATE_REQ);
@@ -541,6 +587,17 @@ int run_cost(const TestArgs& args, const CostCase& c, int updates, const char* t
               static_cast<long long>(w->release), kOpName[w->first_op & 7],
               static_cast<long long>(w->first_cmd), w->owned_commands, w->refreshes);
     if (update % 10 == 0) overrides.check_registers(test, swapped);
+
+    // Swap clock, fall and blocked clocks exactly as specified
+    WindowCost cost = spec_cost(t, c.gate, symbol_delay, *w);
+    bool       exact = w->change == cost.swap + 2 && w->fall == cost.fall &&
+                 w->blocked() == cost.blocked;
+    inexact += exact ? 0 : 1;
+    b.h.check(exact, "%s: update %d: AFE change %lld, fall %lld, %d blocked clocks, specified "
+              "%lld, %lld and %d (swap clock %lld)",
+              test, update, static_cast<long long>(w->change), static_cast<long long>(w->fall),
+              w->blocked(), static_cast<long long>(cost.swap + 2),
+              static_cast<long long>(cost.fall), cost.blocked, static_cast<long long>(cost.swap));
   }
 
   // Blocked traffic per window
@@ -563,8 +620,8 @@ int run_cost(const TestArgs& args, const CostCase& c, int updates, const char* t
            kOpName[c.stream & 7], c.resume_write ? ", WR first after every other window" : "");
   b.h.note("%s: %d windows, %d swaps, blocked clocks max %d mean %.1f, bound %d, %d over", test,
            windows, swaps, worst, windows ? total / windows : 0.0, kBlockedLimit, over);
-  b.h.note("%s: busy rule and hold of the specification give %d blocked clocks", test,
-           rule_cost(c, c.stream));
+  b.h.note("%s: specified cost %d blocked clocks, %d of %d windows off it", test,
+           rule_cost(c, c.stream, first_delay), inexact, windows);
   if (worst_window) {
     const Window& w = *worst_window;
     b.h.note("%s: worst window: %s at %lld, request %lld, grant %lld, AFE change %lld, fall %lld, "
