@@ -23,8 +23,10 @@ what each test checks itself:
    position clock of every frame.
 2. Read data equals written data whenever the channel model reports the eye
    open at the slice's AFE settings, and ``dfi_rddata_err`` is then low.
-3. Every tracking request ends in a grant and a swap that changes the AFE codes
-   in one clock, or in a withdrawal that leaves them unchanged.
+3. Every tracking request ends in a grant or in a withdrawal that leaves the
+   AFE codes unchanged. A granted window changes the codes in one clock at
+   most, and it is counted as a swap only when it changes them, because a
+   window that ends at its deadline or on an early acknowledge keeps live.
 
 The bound checker on the top-level ports adds the APB protocol, the reset
 state of the outputs, the command-port delay, the controller's DFI rules and
@@ -291,7 +293,12 @@ update_cost_max        1      CMD_DELAY 8, RL 16, WL 8, WCRCL 4, SETTLE 4,      
                               refresh gaps. Every window granted and swapped
                               in one clock, and its blocked traffic, from the
                               last command before the grant to the first
-                              after it, at most 32 clocks. Every read checked
+                              after it, at most 32 clocks. The AFE change,
+                              the fall and the blocked clocks of every window
+                              equal those of the swap clock and hold of the
+                              interface specification, section 5.3, for the
+                              controller's last RD and WR before the grant
+                              (28 clocks here). Every read checked
                               against the settings and changes of its sample
                               interval, no error counted, no interrupt.
                               Maximum and mean printed.
@@ -300,14 +307,17 @@ update_cost_max_write  1, 2   As update_cost_max with a WR in every clock in    
                               (seed 1) and 8 (seed 2). No TX lane changes
                               within SETTLE of a data word and no EDC lane
                               within SETTLE of a CRC word, and every address
-                              reads back.
+                              reads back. Specified cost 24 and 28 clocks.
 update_cost_settle     1 to   As update_cost_max at H = 11, the largest that    Target 3
                        3      TIMING accepts. SETTLE 15 and GATE RL + 5 with
                               CMD_DELAY 4, RL 16, WL 1 (seed 1), CMD_DELAY 1,
                               RL 16, WL 4 (seed 2) and CMD_DELAY 1, RL 4, WL 4
                               (seed 3). The first command after every other
                               window is a WR, judged as in
-                              update_cost_max_write.
+                              update_cost_max_write. Specified cost 33, 30
+                              and 18 clocks. Seed 1 is the one setting
+                              outside the condition of section 5.3 and is
+                              still checked against 32 clocks.
 update_timeout_zero    1      RESP_TIMEOUT 0, controller never acknowledges.    Zero values
                               Three requests each high for exactly 1 clock,
                               withdrawn with UPD_TIMEOUT, live and shadow
@@ -399,9 +409,15 @@ alarm_retrain          1      LANE_ALARM 8, then SLICE_ALARM 24 over all        
                               the ALARM interrupt, after the retrain windows
                               and ALARMS zero and exact counts kept.
 alarm_mid_update       1      The crossing pair arrives while a granted         Finding 13
-                              tracking window drains. Window finished with
-                              its swap, then the retrain request within
-                              1,024 clocks of the crossing.
+                              tracking window drains. The controller issues
+                              a RD in every clock that it owns the bus and
+                              grants 8 clocks after the request, and the
+                              pair is placed in the RD on the DRAM port in
+                              the clock the request rises. The lane window
+                              crosses 11 clocks after the grant and 4 before
+                              the fall. Window finished with its swap, then
+                              the retrain request within 1,024 clocks of the
+                              crossing.
 alarm_in_denial        1      Crossing while a tracking request is denied,      Finding 13
                               then in the BACKOFF after its timeout.
                               Tracking request withdrawn at once, backoff cut
@@ -565,7 +581,8 @@ ref_init_phase         1 to   A restore at tREFI 8, tRFC 4, ACK_LATENCY 4,      
 The tests from update_cost_max to update_deadline_zero run a watch of their
 own in place of the port watch. It measures each window from the
 controller's last command before the grant to its first command after the
-acknowledge falls, and it judges every controller read and write against
+acknowledge falls, predicts its swap clock from the last held clocks of
+section 8, and it judges every controller read and write against
 the AFE changes of its lanes in the SETTLE clocks up to its pin interval and
 in the interval after it.
 
