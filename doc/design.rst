@@ -438,7 +438,10 @@ of points that does not fit the remaining gap is dropped, and the order of the
 two pairs of a receive gap alternates. The fit is judged with the idle times
 of the gap's own bursts, measured from the last command to the last framed
 burst. Until a burst of its kind has been measured, an idle time is taken as
-its pin latency plus 16 clocks.
+its pin latency plus 16 clocks. The fit counts a pair up to its decisions,
+which the lanes make five and six clocks after the pair's last idle wait,
+because a gap whose ``seq_gap_left`` falls to that bound before them is
+abandoned with every step it holds.
 
 At the largest latencies (CMD_DELAY 8, RL 16, WL 8, WCRCL 8) a gap of the
 default tRFC has room for one pair of points, and the gap after a swap has

@@ -77,13 +77,16 @@ module pk_dft_ctl (
   localparam integer LEAD_MIN = 2;
   // Probes are restored one clock ahead of the read bound
   localparam integer RESTORE_MIN = 4;
-  // Budget terms, in clocks. A receive pair restores its probes three
-  // clocks after its last idle wait and hands the gap back five clocks
-  // later, with two clocks of the gap still left. The fit flags lag the gap
-  // count by two clocks.
+  // Budget terms, in clocks. The lanes decide a pair five and six clocks
+  // after its last idle wait, when the last result is back, and a gap with
+  // no more than margin clocks left by then is abandoned with every step it
+  // holds. Beyond the lead, bursts and idle time of its points, a receive
+  // pair so needs margin plus DECIDE_TAIL clocks, and a write pair margin
+  // plus WRITE_TAIL after its read-back. The fit flags lag the gap count by
+  // two clocks.
   localparam integer RESTORE_TAIL = 3;
-  localparam integer DONE_TAIL = 10;
-  localparam integer WRITE_TAIL = 13;
+  localparam integer DECIDE_TAIL = 8;
+  localparam integer WRITE_TAIL = 10;
   localparam integer CENTRE_TAIL = 16;
   localparam integer FIT_LAG = 2;
   localparam integer MODE_SWITCH = 8;
@@ -203,7 +206,7 @@ module pk_dft_ctl (
   wire [COST_W-1:0] bursts_c = BURSTS[COST_W-1:0];
   wire [COST_W-1:0] point_c = POINT_BURSTS[COST_W-1:0];
   wire [COST_W-1:0] restore_c = RESTORE_TAIL[COST_W-1:0];
-  wire [COST_W-1:0] done_c = DONE_TAIL[COST_W-1:0];
+  wire [COST_W-1:0] decide_c = DECIDE_TAIL[COST_W-1:0];
   wire [COST_W-1:0] write_c = WRITE_TAIL[COST_W-1:0];
   wire [COST_W-1:0] centre_c = CENTRE_TAIL[COST_W-1:0];
   wire [COST_W-1:0] lag_c = FIT_LAG[COST_W-1:0];
@@ -212,6 +215,7 @@ module pk_dft_ctl (
   reg  [COST_W-1:0] point_rd_q;
   reg  [COST_W-1:0] point_wr_q;
   reg  [COST_W-1:0] tail_rx_q;
+  reg  [COST_W-1:0] tail_wr_q;
   reg  [COST_W-1:0] centre_loop_q;
   reg  [COST_W-1:0] centre_prbs_q;
   reg  [COST_W-1:0] need_rx_q;
@@ -234,6 +238,7 @@ module pk_dft_ctl (
       point_rd_q    <= {COST_W{1'b1}};
       point_wr_q    <= {COST_W{1'b1}};
       tail_rx_q     <= {COST_W{1'b1}};
+      tail_wr_q     <= {COST_W{1'b1}};
       centre_loop_q <= {COST_W{1'b1}};
       centre_prbs_q <= {COST_W{1'b1}};
       need_rx_q     <= {COST_W{1'b1}};
@@ -249,14 +254,15 @@ module pk_dft_ctl (
       // Points, tails and centre measurements
       point_rd_q <= lead_rd_c + point_c + idle_rd_c;
       point_wr_q <= lead_wr_c + point_c + idle_wr_c;
-      tail_rx_q <= (restore_need > done_c) ? restore_need : done_c;
+      tail_rx_q <= margin_c + decide_c;
+      tail_wr_q <= margin_c + write_c;
       centre_loop_q <= do_loop ? loop_cost : {COST_W{1'b0}};
       centre_prbs_q <= (do_centre ? bursts_c + idle_rd_c : {COST_W{1'b0}}) +
           ((do_loop && !write_gap) ? mode_c : {COST_W{1'b0}});
 
       // Whole steps up to the hand-back
       need_rx_q <= (point_rd_q << 1) + tail_rx_q + lag_c;
-      need_wr_q <= (point_wr_q << 1) + (point_c << 1) + idle_rd_c + write_c + lag_c;
+      need_wr_q <= (point_wr_q << 1) + (point_c << 1) + idle_rd_c + tail_wr_q + lag_c;
       need_centre_q <= centre_loop_q + centre_prbs_q + margin_c + centre_c;
 
       fit_rx_q <= {{(16 - COST_W) {1'b0}}, need_rx_q} <= gap_left;

@@ -53,7 +53,10 @@ module pk_dft_chk (
     input logic         post,
     input logic         drop,
     input logic         verify_go,
-    input logic         verify_on
+    input logic         verify_on,
+    input logic         set_plus,
+    input logic         decide,
+    input logic         emergency
 );
 
 `include "pk_defs.vh"
@@ -217,6 +220,28 @@ module pk_dft_chk (
   // takes it away
   a_no_overrun: assert property (own |-> seq_gap_left >= 16'd2 || dft_gap_done);
 
+  // A pair starts only when it fits the gap, so the gap is never abandoned
+  // from its first probe write up to the clock after its decide strobe,
+  // when the lanes decide the lower threshold
+  logic pair_open;
+  logic decided;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_open <= 1'b0;
+      decided   <= 1'b0;
+    end else begin
+      decided <= decide;
+      if (quit || !seq_gap_active || dft_gap_done || decided) begin
+        pair_open <= 1'b0;
+      end else if (set_plus) begin
+        pair_open <= 1'b1;
+      end
+    end
+  end
+
+  a_pair_fits: assert property (set_plus || pair_open |-> !emergency);
+
   // --------------------------------------------------------------------------
   // Retrain
   // --------------------------------------------------------------------------
@@ -333,7 +358,10 @@ bind pk_dft pk_dft_chk u_pk_dft_chk (
     .post           (post),
     .drop           (drop),
     .verify_go      (verify_go),
-    .verify_on      (verify_on)
+    .verify_on      (verify_on),
+    .set_plus       (set_plus),
+    .decide         (decide),
+    .emergency      (u_ctl.u_gap.emergency)
 );
 
 // ============================================================================
