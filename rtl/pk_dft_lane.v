@@ -101,6 +101,9 @@ module pk_dft_lane #(
   localparam integer PAR_N = 4;
   // A pair votes only when its two sums differ by more than this
   localparam [SUM_W-1:0] VOTE_DEAD = 8'd1;
+  // A one-sided sum that becomes the reference must exceed this, twice the
+  // dead band, or no later sum could vote away from the rail against it
+  localparam [SUM_W:0] SEEK_MAX = {VOTE_DEAD, 1'b0};
 
   localparam [1:0] PAR_RXPH = 2'd0;
   localparam [1:0] PAR_THU = 2'd1;
@@ -205,8 +208,10 @@ module pk_dft_lane #(
 
   reg [REF_W*PAR_N-1:0] ref_q;
   reg [      PAR_N-1:0] ref_ok_q;
+  reg [      PAR_N-1:0] seek_q;
 
-  // Probe distance D at which each reference was summed
+  // Probe distance D at which each reference was summed, or while a lane
+  // seeks its reference, the distance of the next first sum
   reg [         VW-1:0] ref_dist_rxph_q;
   reg [   PK_DAC_W-1:0] ref_dist_thu_q;
   reg [   PK_DAC_W-1:0] ref_dist_thl_q;
@@ -248,6 +253,7 @@ module pk_dft_lane #(
       .high_sel      (high_sel),
       .has_sel       (has_sel),
       .ref_ok        (ref_ok_q[sel_q]),
+      .seek          (seek_q[sel_q]),
       .ref_dist      (ref_dist_sel),
       .mode_s4       (mode_s4),
       .plus_s4       (plus_s4),
@@ -287,6 +293,7 @@ module pk_dft_lane #(
       .high_sel      (edge_lo_hi),
       .has_sel       (1'b1),
       .ref_ok        (ref_ok_q[PAR_THL]),
+      .seek          (seek_q[PAR_THL]),
       .ref_dist      (ref_dist_thl_q),
       .mode_s4       (lo_mode_s4),
       .plus_s4       (lo_plus_s4),
@@ -710,17 +717,49 @@ module pk_dft_lane #(
   // grow steeply with e, so only a pair that casts no vote feeds the
   // reference. A one-sided sum with no reference to meet becomes it, because
   // references are only dropped at a retrain and the setting is then the
-  // trained one.
+  // trained one. A first sum of SEEK_MAX or less was taken inside the eye,
+  // and the next one is taken a step further out instead.
   wire d_voted = decide_lo_q ? lo_voted_q : hi_voted_q;
   wire quiet_pair = (d_mode == MODE_PAIR) && !d_voted;
   wire first_side = ((d_mode == MODE_EDGE_LO) || (d_mode == MODE_EDGE_HI)) && !d_by_ref;
-  wire ref_load = take && !ref_hold && (quiet_pair || first_side);
+  wire first_small = d_both <= SEEK_MAX;
+  wire ref_load = take && !ref_hold && (quiet_pair || (first_side && !first_small));
+  wire seek_load = take && !ref_hold && first_side && first_small;
+
+  // The distance registers load one clock after the decision, which keeps
+  // the seek step and its limit off the decision path
+  reg next_load_q;
+  reg next_seek_q;
+  reg [1:0] next_par_q;
+  reg [VW-1:0] next_base_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_load_q <= 1'b0;
+      next_seek_q <= 1'b0;
+      next_par_q  <= PAR_RXPH;
+      next_base_q <= {VW{1'b0}};
+    end else begin
+      next_load_q <= ref_load || seek_load;
+      next_seek_q <= seek_load;
+      next_par_q  <= d_par;
+      next_base_q <= d_dist;
+    end
+  end
+
+  wire [       VW-1:0] seek_dist = next_base_q + {{(VW - 1) {1'b0}}, 1'b1};
+  wire [       VW-1:0] load_dist = next_seek_q ? seek_dist : next_base_q;
+  wire                 dac_over = load_dist[VW-1:PK_DAC_W] != {(VW - PK_DAC_W) {1'b0}};
+  wire                 tx_over = load_dist[VW-1:PK_TXPH_W] != {(VW - PK_TXPH_W) {1'b0}};
+  wire [ PK_DAC_W-1:0] dist_dac = dac_over ? PK_DAC_MAX[PK_DAC_W-1:0] : load_dist[PK_DAC_W-1:0];
+  wire [PK_TXPH_W-1:0] dist_tx = tx_over ? PK_TXPH_MAX[PK_TXPH_W-1:0] : load_dist[PK_TXPH_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_q           <= {ACC_W * PAR_N{1'b0}};
       ref_q           <= {REF_W * PAR_N{1'b0}};
       ref_ok_q        <= {PAR_N{1'b0}};
+      seek_q          <= {PAR_N{1'b0}};
       ref_dist_rxph_q <= {VW{1'b0}};
       ref_dist_thu_q  <= {PK_DAC_W{1'b0}};
       ref_dist_thl_q  <= {PK_DAC_W{1'b0}};
@@ -752,17 +791,24 @@ module pk_dft_lane #(
       // same D
       if (relearn) begin
         ref_ok_q <= {PAR_N{1'b0}};
+        seek_q   <= {PAR_N{1'b0}};
       end else if (ref_load) begin
         ref_q[REF_W*d_par+:REF_W] <= (quiet_pair && d_same) ? ref_avg : d_both;
         ref_ok_q[d_par]           <= 1'b1;
+        seek_q[d_par]             <= 1'b0;
+      end else if (seek_load) begin
+        ref_ok_q[d_par] <= 1'b0;
+        seek_q[d_par]   <= 1'b1;
       end
 
-      if (ref_load) begin
-        case (d_par)
-          PAR_THU:  ref_dist_thu_q <= d_dist[PK_DAC_W-1:0];
-          PAR_THL:  ref_dist_thl_q <= d_dist[PK_DAC_W-1:0];
-          PAR_TXPH: ref_dist_txph_q <= d_dist[PK_TXPH_W-1:0];
-          default:  ref_dist_rxph_q <= d_dist;
+      // The seek distance stops at the range end, where the points no
+      // longer fit and the next first sum is taken at D again
+      if (next_load_q) begin
+        case (next_par_q)
+          PAR_THU:  ref_dist_thu_q <= dist_dac;
+          PAR_THL:  ref_dist_thl_q <= dist_dac;
+          PAR_TXPH: ref_dist_txph_q <= dist_tx;
+          default:  ref_dist_rxph_q <= load_dist;
         endcase
       end
 

@@ -23,6 +23,7 @@ module pk_dft_point #(
     input wire [VW-1:0] high_sel,
     input wire          has_sel,
     input wire          ref_ok,
+    input wire          seek,
     input wire [VW-1:0] ref_dist,
 
     // Probe points and step targets
@@ -208,6 +209,7 @@ module pk_dft_point #(
   reg  [VW-1:0] plus_s3;
   reg  [VW-1:0] minus_s3;
   reg           ref_ok_s3;
+  reg           seek_s3;
   reg  [SW-1:0] ref_plus_s3;
   reg  [SW-1:0] ref_minus_s3;
   reg           bound_neg_s3;
@@ -223,6 +225,7 @@ module pk_dft_point #(
       plus_s3      <= {VW{1'b0}};
       minus_s3     <= {VW{1'b0}};
       ref_ok_s3    <= 1'b0;
+      seek_s3      <= 1'b0;
       ref_plus_s3  <= {SW{1'b0}};
       ref_minus_s3 <= {SW{1'b0}};
       bound_neg_s3 <= 1'b0;
@@ -236,6 +239,7 @@ module pk_dft_point #(
       plus_s3      <= value_s1 + dist_v;
       minus_s3     <= value_s1 - dist_v;
       ref_ok_s3    <= ref_ok;
+      seek_s3      <= seek && ({{(DW - VW) {1'b0}}, ref_dist} > dist_s2);
       ref_plus_s3  <= {1'b0, value_s1} + {1'b0, ref_dist};
       ref_minus_s3 <= {1'b0, value_s1} - {1'b0, ref_dist};
       bound_neg_s3 <= range_d > centre_d;
@@ -251,32 +255,40 @@ module pk_dft_point #(
   // reference of this parameter was summed, and their sum is compared with
   // it. With no reference, or one whose distance does not fit that side,
   // both points go to the other side's D and the sum becomes the reference.
-  wire          ref_lo_fit = ref_ok_s3 && !ref_minus_s3[SW-1];
-  wire          ref_hi_fit = ref_ok_s3 && (ref_plus_s3 <= {1'b0, max_s3});
+  // A lane that is still seeking its reference places them at the seek
+  // distance instead, where that lies past D and fits.
+  wire          lo_fits = !ref_minus_s3[SW-1];
+  wire          hi_fits = ref_plus_s3 <= {1'b0, max_s3};
+  wire          at_ref_lo = (ref_ok_s3 || seek_s3) && lo_fits;
+  wire          at_ref_hi = (ref_ok_s3 || seek_s3) && hi_fits;
   wire [DW-1:0] max_d = {{(DW - VW) {1'b0}}, max_s3};
 
   reg  [   2:0] mode_d;
   reg  [VW-1:0] plus_d;
   reg  [VW-1:0] minus_d;
   reg           by_ref_d;
+  reg           at_ref_d;
 
   always @(*) begin
     plus_d   = plus_s3;
     minus_d  = minus_s3;
     by_ref_d = 1'b0;
+    at_ref_d = 1'b0;
     if (!ok_s3) begin
       mode_d = MODE_NONE;
     end else if (near_s3 || (clip_hi_s3 && clip_lo_s3)) begin
       mode_d = MODE_LIMIT;
     end else if (clip_hi_s3) begin
       mode_d   = MODE_EDGE_LO;
-      by_ref_d = ref_lo_fit;
-      plus_d   = ref_lo_fit ? ref_minus_s3[VW-1:0] : minus_s3;
+      by_ref_d = at_ref_lo && ref_ok_s3;
+      at_ref_d = at_ref_lo;
+      plus_d   = at_ref_lo ? ref_minus_s3[VW-1:0] : minus_s3;
       minus_d  = plus_d;
     end else if (clip_lo_s3) begin
       mode_d   = MODE_EDGE_HI;
-      by_ref_d = ref_hi_fit;
-      minus_d  = ref_hi_fit ? ref_plus_s3[VW-1:0] : plus_s3;
+      by_ref_d = at_ref_hi && ref_ok_s3;
+      at_ref_d = at_ref_hi;
+      minus_d  = at_ref_hi ? ref_plus_s3[VW-1:0] : plus_s3;
       plus_d   = minus_d;
     end else begin
       mode_d = MODE_PAIR;
@@ -300,7 +312,7 @@ module pk_dft_point #(
       mode_s4     <= mode_d;
       plus_s4     <= plus_d;
       minus_s4    <= minus_d;
-      dist_s4     <= dist_v;
+      dist_s4     <= at_ref_d ? ref_dist : dist_v;
       by_ref_s4   <= by_ref_d;
       same_s4     <= ref_ok && (ref_dist == dist_v);
       bound_lo_s4 <= bound_neg_s3 ? {VW{1'b0}} : bound_lo_s3;

@@ -387,6 +387,12 @@ module pk_dft_lane_chk (
     input logic [ 2:0] lo_mode,
     input logic        lo_by_ref,
     input logic [ 1:0] lo_vote,
+    input logic        ref_load,
+    input logic        seek_load,
+    input logic        first_side,
+    input logic [ 8:0] d_both,
+    input logic [ 1:0] d_par,
+    input logic [ 3:0] seek,
     input logic [ 1:0] hi_step,
     input logic [ 1:0] lo_step,
     input logic        vote_up,
@@ -441,6 +447,18 @@ module pk_dft_lane_chk (
       (lo_mode == PK_DFT_MODE_EDGE_LO || lo_mode == PK_DFT_MODE_EDGE_HI) && !lo_by_ref
       |-> lo_vote == 2'b00);
 
+  // A reference taken from a one-sided sum exceeds twice the dead band, so
+  // a later sum can vote away from the rail against it. A smaller first sum
+  // drops the reference of its parameter and starts or continues the seek.
+  a_side_ref: assert property (ref_load && first_side |-> d_both > 9'd2);
+
+  a_seek_small: assert property (seek_load |-> first_side && d_both <= 9'd2);
+
+  a_seek_set: assert property (
+      seek_load && !relearn |=> seek[$past(d_par)] && !ref_ok[$past(d_par)]);
+
+  a_seek_ref: assert property ((seek & ref_ok) == 4'd0);
+
   // A step only in the direction of the vote that reached the level
   a_step_vote_up: assert property (hi_step[1] |-> $past(vote_up));
 
@@ -475,6 +493,12 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .lo_mode     (lo_mode_q),
     .lo_by_ref   (lo_by_ref_q),
     .lo_vote     (lo_vote),
+    .ref_load    (ref_load),
+    .seek_load   (seek_load),
+    .first_side  (first_side),
+    .d_both      (d_both),
+    .d_par       (d_par),
+    .seek        (seek_q),
     .hi_step     (hi_step_q[5:4]),
     .lo_step     (lo_step_q[5:4]),
     .vote_up     (vote_up_q),
