@@ -10,7 +10,7 @@ DFT_ARGS   ?=
 
 DFT_BIN := $(DFT_BUILD)/trk_model
 
-.PHONY: dft-model dft-model-max dft-model-ends dft-model-cut
+.PHONY: dft-model dft-model-max dft-model-ends dft-model-cut dft-model-cut-inward
 
 $(DFT_BIN): dv/unit/dft/trk_model.cpp
 	@mkdir -p $(DFT_BUILD)
@@ -29,7 +29,7 @@ dft-model-max: $(DFT_BIN)
 
 # Thresholds that drift toward the DAC ends while TRACK changes as in
 # track_config_change. The run fails when a threshold whose centre lies
-# within D of an end strays more than three codes from it. DFT_ARGS=release=15
+# within D of an end strays more than three codes from it. DFT_ARGS=release=31
 # runs the range-end rules of release 1.0 for comparison.
 dft-model-ends: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=300000 rail=1 episodes=1 ends=1 $(DFT_ARGS)
@@ -38,7 +38,13 @@ dft-model-ends: $(DFT_BIN)
 # the DAC ends, restored at their centres and drifting into the ends. The
 # run fails when a threshold strays more than three codes from its centre
 # clipped to 0..127, or a threshold whose centre passed an end is not held
-# at the limit. DFT_ARGS=release=8 sizes D from the cut width as release 1.0
-# did.
+# at the limit. DFT_ARGS=release=24 sizes D from the cut width and takes any
+# first one-sided sum as the reference, as release 1.0 did.
 dft-model-cut: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=150000 noise=1.66 cut=1 $(DFT_ARGS)
+
+# The same eyes drifting from the DAC ends toward mid-range, judged as
+# dft-model-cut. DFT_ARGS=release=16 takes any first one-sided sum as the
+# reference, as release 1.0 did.
+dft-model-cut-inward: $(DFT_BIN)
+	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=150000 noise=1.66 cut=1 inward=1 $(DFT_ARGS)

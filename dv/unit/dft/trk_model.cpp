@@ -136,7 +136,7 @@ struct Config {
   int     floor   = 2;   // D_FLOOR: closer to a range end the lane holds
   int     rail    = 0;   // thresholds start near the DAC ends and drift toward them
   int     episodes = 0;  // TRACK changed in episodes, as track_config_change does
-  int     release = 0;   // range-end rules of release 1.0, a mask of the four below
+  int     release = 0;   // range-end rules of release 1.0, a mask of the five below
   int     trace   = -1;  // lane whose threshold decisions are printed
   int     ends    = 0;   // judge only the thresholds within D of a range end
   int     cut     = 0;   // thresholds restored at eyes cut by the DAC ends
@@ -146,12 +146,14 @@ struct Config {
 
 // Range-end rules of release 1.0: every pair fed the reference, a parameter
 // without one voted at its trained edge against PASS_TOL, a clear ENABLE or
-// a D_MARGIN change cleared the references, and D was half the trained width
-// plus D_MARGIN even where an edge lay on its range end
+// a D_MARGIN change cleared the references, D was half the trained width
+// plus D_MARGIN even where an edge lay on its range end, and a first
+// one-sided sum became the reference whatever its size
 constexpr int kAllPairs = 1;
 constexpr int kEdgeVote = 2;
 constexpr int kClear    = 4;
 constexpr int kCutHalf  = 8;
+constexpr int kAnyFirst = 16;
 
 struct Lane {
   double centre[4];   // analytic centre, codes
@@ -164,6 +166,8 @@ struct Lane {
   int    ref[4];        // reference for one-sided votes
   int    ref_d[4];      // probe distance it was summed at
   bool   ref_ok[4];
+  bool   seek[4];       // first sums too small so far
+  int    seek_d[4];     // distance of the next first sum
   bool   limit[4];      // last probe held at the floor
   bool   tx = true;
 };
@@ -273,6 +277,7 @@ int Model::vote_pair(Lane& l, int par, int d) {
     l.ref[par]    = same ? (l.ref[par] + both + 1) / 2 : both;
     l.ref_d[par]  = d;
     l.ref_ok[par] = true;
+    l.seek[par]   = false;
   }
   if (c_.trace == lane_ && par != kRx && par != kTx) {
     std::printf("t=%lld par=%d pair live=%d centre=%.2f d=%d sums=%d,%d ref=%d vote=%d\n",
@@ -285,7 +290,9 @@ int Model::vote_pair(Lane& l, int par, int d) {
 // sum of eight bursts is compared with the reference, with twice the pair's
 // dead band. Release 1.0 probed the trained edge instead while it had no
 // reference and voted against PASS_TOL (0). The new rules keep the distance
-// of the reference and take the first sum after training as the reference.
+// of the reference and take the first sum after training as the reference,
+// once it exceeds twice the dead band. A smaller first sum moves the points
+// of the next one a code further out.
 int Model::vote_one_sided(Lane& l, int par, int d, int side) {
   int vote = 0;
   int both = 0;
@@ -302,13 +309,18 @@ int Model::vote_one_sided(Lane& l, int par, int d, int side) {
     bool pass   = p1 == 0 && p2 == 0;
     vote        = fail ? side : pass ? -side : 0;
   } else {
-    int dist = by_ref ? l.ref_d[par] : d;
-    at       = l.live[par] - side * dist;
-    both     = sum(l, par, at) + sum(l, par, at);
-    if (!by_ref) {
+    bool far  = l.seek[par] && l.seek_d[par] > d;
+    int  dist = by_ref ? l.ref_d[par] : far ? l.seek_d[par] : d;
+    at        = l.live[par] - side * dist;
+    both      = sum(l, par, at) + sum(l, par, at);
+    if (!by_ref && both <= 2 * c_.dead && !(c_.release & kAnyFirst)) {
+      l.seek[par]   = true;
+      l.seek_d[par] = dist + 1;
+    } else if (!by_ref) {
       l.ref[par]    = both;
       l.ref_d[par]  = dist;
       l.ref_ok[par] = true;
+      l.seek[par]   = false;
     } else if (both > l.ref[par] + 2 * c_.dead) {
       vote = side;
     } else if (both + 2 * c_.dead < l.ref[par]) {
@@ -411,6 +423,8 @@ Stats Model::run() {
       l.ref[p]    = 0;
       l.ref_d[p]  = 0;
       l.ref_ok[p] = false;
+      l.seek[p]   = false;
+      l.seek_d[p] = 0;
       l.limit[p]  = false;
       train(l, p);
     }
