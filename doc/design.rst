@@ -370,12 +370,21 @@ of D_MARGIN, a clear TRACK.ENABLE and new edges. A retrain grant drops it,
 because the alarm behind a retrain may come from a changed eye. A parameter
 without a reference takes its first one-sided sum as the reference and casts
 no vote, and after a retrain that sum is taken at the trained setting.
-A reference of two or less can only vote toward the rail, because a vote
-away from it needs a sum more than two below the reference. The error slope
-just outside an edge is shallow, so the first sum can be that small even
-D_MARGIN outside an uncut edge. Such a lane follows an eye that drifts into
-its range end but not one that drifts back toward mid-range, until a retrain
-drops the reference.
+
+A vote away from the rail needs a sum more than two below the reference, so a
+first one-sided sum becomes the reference only when it exceeds two. The error
+slope just outside an edge is shallow, and an edge written from an eye contour
+lies inside the onset of errors, so the first sum can be two or less even
+D_MARGIN outside the edge. Such a sum casts no vote and drops the reference of
+its parameter, and the next one-sided points of that parameter are placed one
+step further out, at a seek distance kept in the register of the reference's
+D, until a sum exceeds two. The seek distance is used only where it lies past
+D and the points fit in the range, and it stops at the end of the range. A
+lane writes the distance of a new reference or seek step one clock after the
+decision, so the step and its limit stay off the decision path. A vote away
+from the rail on every sum of zero cannot stand in for the seek, because it
+holds the setting at the reference's D from the onset of errors, which lies
+outside a contour edge by more than D_MARGIN.
 
 A vote at the trained eye edge against PASS_TOL cannot stand in for the
 reference. Four bursts at the trained edge mostly pass, and they fail as
@@ -385,18 +394,25 @@ In the estimator model (``make -f dv/unit/dft/dft.mk dft-model-ends``) the
 thresholds whose centre lies within D of a DAC end sit 0.24 codes toward the
 middle of the range on average and at most 2.51 codes from the centre,
 against 0.90 and 4.73 codes when every pair feeds the reference, a reference
-is cleared by a TRACK change and a parameter without one votes at its
-trained edge.
+is cleared by a TRACK change, a parameter without one votes at its trained
+edge and any first one-sided sum becomes the reference.
 
 With the thresholds restored at eyes centred at codes 123.5 and 4.5, whose
 sweeps stop at the DAC ends, and drifting into the ends at one code per
 20,000 clocks (``make -f dv/unit/dft/dft.mk dft-model-cut``), the model
 keeps every threshold within 2.50 codes of its centre clipped to 0 to 127,
 and all 288 thresholds whose centre passed an end are held at the limit.
-With D sized from half the cut width, the error reaches 4.00 codes and 120
-of the 288 reach the limit. When the same eyes drift toward mid-range
-instead (the same target with ``DFT_ARGS=inward=1``), neither rule follows
-them, with errors of 9.50 and 7.50 codes.
+With D sized from half the cut width and any first sum taken as the
+reference, the error reaches 4.00 codes and 120 of the 288 reach the limit.
+
+When the same eyes drift from the ends toward mid-range instead (``make -f
+dv/unit/dft/dft.mk dft-model-cut-inward``), 1 of the 288 thresholds ends more
+than three codes from its centre, against 84 when any first sum becomes the
+reference. The largest error is 9.50 codes in both cases, so the run fails.
+The one left behind is an upper threshold whose reference was a low draw
+(four errors). It stepped to code 126, within D_FLOOR of the end, while its
+eye was still centred at 123.5, and a setting closer than D_FLOOR to its end
+is held.
 
 The edges come from the last training run of each step. For a lane and
 parameter whose step has not run since reset, the edges written to the EDGE

@@ -560,14 +560,20 @@ HYSTERESIS, D_MARGIN, D_FLOOR or RANGE is used by the drift tracker from
 clock *a* + 3.
 
 The votes that the lanes have counted are kept over a change of any of these
-four fields. A vote is the sign of the difference of two error sums and
-stays a valid estimate of the direction of the centre under any level,
-probe distance or limit. A setting steps only when a vote in the direction
-of the step brings its count to HYSTERESIS. A count left at or past a
-lowered level is cut to the new level less one, with its sign kept, at the
-next decision of its parameter, so it moves the setting at the next vote in
-its own direction and a vote against it counts down from there. The swap
-baselines and a verify still due are kept too.
+four fields. A vote is the sign of the difference of two error sums and stays
+a valid estimate of the direction of the centre under any level, probe
+distance or limit. Where one side of a setting lies closer to its range end
+than D, both points are placed on the other side, and their sum votes when it
+differs from the reference of the parameter by more than two. A one-sided sum
+with no reference to meet becomes the reference only if it exceeds two.
+Otherwise it casts no vote, and the next one-sided points of that parameter
+are placed one step further from the setting, past D, until a sum exceeds two.
+A setting steps only when a vote in the direction of the step brings its count
+to HYSTERESIS. A count left at or past a lowered level is cut to the new level
+less one, with its sign kept, at the next decision of its parameter, so it
+moves the setting at the next vote in its own direction and a vote against it
+counts down from there. The swap baselines and a verify still due are kept
+too.
 
 A change of D_MARGIN, D_FLOOR or RANGE also acts on the steps not yet
 written, because the probe points, the limit test and the clamp window of a
