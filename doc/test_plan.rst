@@ -713,6 +713,22 @@ track_end_trained    1       The channel of track_range_end brought up by      T
                              training, whose sweeps stop at codes 127 and 0.   case S5,
                              Every lane passes, then the checks of             section 9.5
                              track_range_end.
+track_end_inward     1, 2    Restores as track_range_end and track_end_phase,  Target 2,
+                             then drifts every cut-eye centre back toward the  case S5,
+                             middle of its range until it has moved 10 codes   section 9.5
+                             or steps. Seed 1 takes both thresholds of
+                             track_range_end and the phases at 5,183 and
+                             1,023 (gate RL + 4), seed 2 the phases at 0
+                             (gate RL + 6). Every setting within 3 of its
+                             centre clipped to the range, no read or write
+                             lost or wrong, and no monitor alarm. A limit
+                             flag is allowed only on a lane with a live or
+                             shadow setting closer than D_FLOOR to an end, or
+                             with D past both ends by the D_MARGIN rule, and
+                             once set it stays set, because only a reset
+                             clears it. LANE_STAT bit 9 equals the lane's
+                             LANE_LIMIT bit, and LIMIT is in IRQ_STATUS
+                             exactly when a flag was raised.
 ===================  ======  ================================================  =============
 
 The range-end tests that restore write every lane's edges as a sweep would

@@ -32,6 +32,8 @@ constexpr double  kPastEnd    = 1.0;     // steps or codes past the end before t
 constexpr double  kOccupancy  = 0.5;
 constexpr int64_t kFlagTail   = 8192;    // clocks run after every centre is past its end
 constexpr int64_t kRunLimit   = 160000;
+constexpr double  kInwardMove = 10.0;    // codes or steps each named centre moves back
+constexpr int64_t kInwardLimit = 240000;
 
 const int kTopCode[kKinds] = {5183, 1023, 127, 127};
 
@@ -108,6 +110,26 @@ std::vector<EndSetting> threshold_ends(Bench& b) {
   std::vector<EndSetting> ends = {{kUpper, upper, true}, {kLower, lower, false}};
   calm_offsets(b, ends);
   return ends;
+}
+
+// Skews that put lane 5's read eye and lane 11's write eye kPhaseStart steps
+// from an end of their range, and every other read eye at least one UI
+// from it
+std::vector<EndSetting> phase_ends(Bench& b, bool high, int gate) {
+  Channel&  ch         = channel(b);
+  const int read_lane  = 5;
+  const int write_lane = 11;
+
+  std::uniform_real_distribution<double> skew(1.0, 3.5);
+  for (int lane = 0; lane < kRxLanes; ++lane) ch.set_rx_skew(lane, high ? -skew(b.rng) : skew(b.rng));
+  ch.set_rx_skew(read_lane, 0.0);
+  ch.set_tx_skew(write_lane, 0.0);
+  double read_target  = high ? kTopCode[kRead] - kPhaseStart : kPhaseStart;
+  double write_target = high ? kTopCode[kWrite] - kPhaseStart : kPhaseStart;
+  ch.set_rx_skew(read_lane,
+                 (read_target - ch.read_phase_centre(read_lane, b.h.timing().rl, gate)) / kPiSteps);
+  ch.set_tx_skew(write_lane, (ch.write_phase_centre(write_lane) - write_target) / kPiSteps);
+  return {{kRead, read_lane, high}, {kWrite, write_lane, high}};
 }
 
 // ----------------------------------------------------------------------------
@@ -187,16 +209,17 @@ void check_cut_edges(Bench& b, const std::vector<EndSetting>& ends, const char* 
 // Drift
 // ----------------------------------------------------------------------------
 // Every other lane drifts as in track_drift. A named setting drifts toward
-// its end without reversal, and the other parameters of its lane keep one
+// or away from its end without reversal, and the other parameters of its lane keep one
 // direction, thresholds toward the middle of the range.
-void drift_to_ends(Bench& b, const std::vector<EndSetting>& ends) {
+void drift_to_ends(Bench& b, const std::vector<EndSetting>& ends, int sense = 1,
+                   int64_t clocks = kRunLimit) {
   Channel& ch      = channel(b);
   uint32_t keep_rx = 0, keep_tx = 0;
   for (const EndSetting& end : ends) {
     if (end.kind == kWrite) keep_tx |= 1u << end.lane;
     else keep_rx |= 1u << end.lane;
   }
-  plan_drift(b, kRunLimit, keep_rx, keep_tx);
+  plan_drift(b, clocks, keep_rx, keep_tx);
 
   for (int lane = 0; lane < kRxLanes; ++lane) {
     if (!((keep_rx >> lane) & 1u)) continue;
@@ -214,9 +237,10 @@ void drift_to_ends(Bench& b, const std::vector<EndSetting>& ends) {
   }
 
   // A read centre moves with the skew, a write centre against it, and a
-  // threshold centre against its slicer offset
+  // threshold centre against its slicer offset. A negative sense drifts
+  // away from the end.
   for (const EndSetting& end : ends) {
-    int toward = end.high ? 1 : -1;
+    int toward = (end.high ? 1 : -1) * sense;
     switch (end.kind) {
       case kRead: ch.set_drift_direction(DriftKind::RxTiming, end.lane, toward); break;
       case kWrite: ch.set_drift_direction(DriftKind::TxTiming, end.lane, -toward); break;
@@ -293,25 +317,10 @@ EndResult run_to_ends(Bench& b, std::vector<EndSetting>& ends, const char* test)
   return r;
 }
 
-// Tracking error, data, flags and interrupts of one run
-void judge_ends(Bench& b, const EndResult& r, const std::vector<EndSetting>& ends,
-                const Counts& before, const char* test) {
-  const Figures& f    = r.figures;
-  Controller&    ctrl = b.h.ctrl();
-  Counts         now  = b.counts();
-
-  for (const EndSetting& end : ends) {
-    b.h.note("%s: lane %d %s live %d, centre %.2f, end %d reached at %lld, limit flag from %lld",
-             test, end.lane, kKindName[end.kind], end.live, raw_centre(b, end.kind, end.lane),
-             end.end(), static_cast<long long>(end.reached),
-             static_cast<long long>(end.flag_seen));
-  }
-  for (int kind = 0; kind < kKinds; ++kind) {
-    b.h.note("%s: largest %s error %.2f (lane %d, clock %lld), %llu samples over %.0f", test,
-             kKindName[kind], f.worst[kind], f.worst_lane[kind],
-             static_cast<long long>(f.worst_clock[kind]),
-             static_cast<unsigned long long>(f.over[kind]), kTrackLimit);
-  }
+// Requirement 2 against the clipped centres, and no data lost or corrupted
+void judge_traffic(Bench& b, const Figures& f, const Counts& before, const char* test) {
+  Controller& ctrl = b.h.ctrl();
+  Counts      now  = b.counts();
 
   uint64_t reads     = now.reads - before.reads;
   uint64_t returned  = (now.checked - before.checked) + (now.unchecked - before.unchecked);
@@ -330,8 +339,6 @@ void judge_ends(Bench& b, const EndResult& r, const std::vector<EndSetting>& end
            static_cast<unsigned long long>(writes), occupancy);
 
   // Requirement 2 against the clipped centres
-  b.h.check(r.past_at >= 0, "%s: the centres were not %.0f past their ends within %lld clocks",
-            test, kPastEnd, static_cast<long long>(kRunLimit));
   b.h.check(f.over_total() == 0, "%s: %llu settings over %.0f from the clipped centre", test,
             static_cast<unsigned long long>(f.over_total()), kTrackLimit);
   b.h.check(swaps > 0, "%s: no tracking swap", test);
@@ -350,6 +357,29 @@ void judge_ends(Bench& b, const EndResult& r, const std::vector<EndSetting>& end
             static_cast<unsigned long long>(ctrl.mismatches()));
   b.h.check(occupancy > 0.4 && occupancy < 0.6, "%s: occupancy %.2f, programmed %.2f", test,
             occupancy, kOccupancy);
+}
+
+// Tracking error, data, flags and interrupts of one run
+void judge_ends(Bench& b, const EndResult& r, const std::vector<EndSetting>& ends,
+                const Counts& before, const char* test) {
+  const Figures& f = r.figures;
+
+  for (const EndSetting& end : ends) {
+    b.h.note("%s: lane %d %s live %d, centre %.2f, end %d reached at %lld, limit flag from %lld",
+             test, end.lane, kKindName[end.kind], end.live, raw_centre(b, end.kind, end.lane),
+             end.end(), static_cast<long long>(end.reached),
+             static_cast<long long>(end.flag_seen));
+  }
+  for (int kind = 0; kind < kKinds; ++kind) {
+    b.h.note("%s: largest %s error %.2f (lane %d, clock %lld), %llu samples over %.0f", test,
+             kKindName[kind], f.worst[kind], f.worst_lane[kind],
+             static_cast<long long>(f.worst_clock[kind]),
+             static_cast<unsigned long long>(f.over[kind]), kTrackLimit);
+  }
+
+  b.h.check(r.past_at >= 0, "%s: the centres were not %.0f past their ends within %lld clocks",
+            test, kPastEnd, static_cast<long long>(kRunLimit));
+  judge_traffic(b, f, before, test);
 
   // Limit flags of the named lanes and no other
   uint32_t limit = apb(b).rd(PK_REG_LANE_LIMIT);
@@ -411,23 +441,10 @@ int test_track_range_end(const TestArgs& args) {
 int test_track_end_phase(const TestArgs& args) {
   const char* test = "track_end_phase";
   Bench       b(args);
-  Channel&    ch   = channel(b);
   const bool  high = args.seed % 2 == 0;
-  const int   read_lane = 5, write_lane = 11;
-  const int   gate      = b.h.timing().rl + (high ? 4 : 6);
+  const int   gate = b.h.timing().rl + (high ? 4 : 6);
   calm_offsets(b, {});
-
-  std::uniform_real_distribution<double> skew(1.0, 3.5);
-  for (int lane = 0; lane < kRxLanes; ++lane) ch.set_rx_skew(lane, high ? -skew(b.rng) : skew(b.rng));
-  ch.set_rx_skew(read_lane, 0.0);
-  ch.set_tx_skew(write_lane, 0.0);
-  double read_target  = high ? kTopCode[kRead] - kPhaseStart : kPhaseStart;
-  double write_target = high ? kTopCode[kWrite] - kPhaseStart : kPhaseStart;
-  ch.set_rx_skew(read_lane,
-                 (read_target - ch.read_phase_centre(read_lane, b.h.timing().rl, gate)) / kPiSteps);
-  ch.set_tx_skew(write_lane, (ch.write_phase_centre(write_lane) - write_target) / kPiSteps);
-
-  std::vector<EndSetting> ends = {{kRead, read_lane, high}, {kWrite, write_lane, high}};
+  std::vector<EndSetting> ends = phase_ends(b, high, gate);
   restore_with_edges(b, gate, test);
   check_cut_edges(b, ends, "restored", test);
   return drift_and_judge_ends(b, ends, test);
@@ -449,6 +466,252 @@ int test_track_end_trained(const TestArgs& args) {
   return drift_and_judge_ends(b, ends, test);
 }
 
+// ============================================================================
+// track_end_inward
+// ============================================================================
+// Nearest approach of a lane's settings to an end, and its limit flag
+struct LaneLimit {
+  int     nearest   = 1 << 13;  // codes or steps, live or shadow
+  bool    wide      = false;    // D past both ends at a sample
+  int64_t flag_seen = -1;
+  int64_t flag_lost = -1;
+  bool    caused    = false;    // a cause stood before the flag was seen
+};
+
+struct InwardResult {
+  Figures                         figures;
+  int64_t                         moved_at = -1;
+  int64_t                         irq_at   = -1;
+  int64_t                         alarm_at = -1;
+  uint32_t                        alarms   = 0;
+  std::array<LaneLimit, kRxLanes> lanes;
+  std::vector<int>                first_live;
+  std::vector<int64_t>            first_over;  // named setting over 3 from its centre
+};
+
+struct Edges {
+  int first[kKinds] = {};
+  int last[kKinds]  = {};
+};
+
+Edges read_edges(Bench& b, int lane) {
+  Edges    e;
+  uint32_t rx  = apb(b).lane_rd(lane, PK_LN_EDGE_RX);
+  uint32_t thr = apb(b).lane_rd(lane, PK_LN_EDGE_THR);
+  e.first[kRead]  = static_cast<int>(rx & 0x1FFFu);
+  e.last[kRead]   = static_cast<int>((rx >> 16) & 0x1FFFu);
+  e.first[kUpper] = static_cast<int>(thr & 0x7Fu);
+  e.last[kUpper]  = static_cast<int>((thr >> 8) & 0x7Fu);
+  e.first[kLower] = static_cast<int>((thr >> 16) & 0x7Fu);
+  e.last[kLower]  = static_cast<int>((thr >> 24) & 0x7Fu);
+  if (lane < kTxLanes) {
+    uint32_t tx     = apb(b).lane_rd(lane, PK_LN_EDGE_TX);
+    e.first[kWrite] = static_cast<int>(tx & 0x3FFu);
+    e.last[kWrite]  = static_cast<int>((tx >> 16) & 0x3FFu);
+  }
+  return e;
+}
+
+// Largest probe distance the D_MARGIN rule allows at this live setting. The
+// width is taken as last - first + 1, the wider of the two readings.
+int probe_distance(const Edges& e, int kind, int live, int margin) {
+  int first = e.first[kind], last = e.last[kind], top = kTopCode[kind];
+  int d     = (last - first + 2) / 2 + margin;
+  if ((first == 0) != (last == top)) {
+    int other = first == 0 ? last : first;
+    d         = std::max(d, std::abs(live - other) + margin);
+  }
+  return d;
+}
+
+void read_settings(Bench& b, int lane, uint16_t rx_reg, uint16_t tx_reg, int* value) {
+  uint32_t rx  = apb(b).lane_rd(lane, rx_reg);
+  value[kRead]  = static_cast<int>(PK_LN_RX_PHASE(rx));
+  value[kUpper] = static_cast<int>(PK_LN_RX_UPPER(rx));
+  value[kLower] = static_cast<int>(PK_LN_RX_LOWER(rx));
+  value[kWrite] = lane < kTxLanes ? static_cast<int>(PK_LN_TX_PHASE(apb(b).lane_rd(lane, tx_reg)))
+                                  : -1;
+}
+
+// Same traffic and samples as run_to_ends, until every named centre has
+// moved kInwardMove back from its end
+InwardResult run_inward(Bench& b, std::vector<EndSetting>& ends, int floor, int margin,
+                        const char* test) {
+  InwardResult r;
+  Controller&  ctrl       = b.h.ctrl();
+  ctrl.config().occupancy = kOccupancy;
+  ctrl.config().traffic   = true;
+  b.h.set_watchdog(kInwardLimit + 200000);
+
+  std::array<Edges, kRxLanes> edges;
+  for (int lane = 0; lane < kRxLanes; ++lane) edges[lane] = read_edges(b, lane);
+  std::vector<double> start;
+  for (const EndSetting& end : ends) {
+    start.push_back(past_end(b, end));
+    r.first_live.push_back(read_live(b, end.kind, end.lane));
+    r.first_over.push_back(-1);
+  }
+  const int64_t first = b.now();
+
+  while (b.now() < first + kInwardLimit) {
+    uint64_t swaps = b.h.update_swaps();
+    int64_t  next  = b.now() + kSampleEvery;
+    b.h.run_until([&] { return b.h.update_swaps() != swaps || b.now() >= next; },
+                  static_cast<uint64_t>(kSampleEvery));
+
+    // A retrain moves the gate and every setting, so the run stops at the
+    // alarm that requests it and the samples before it are judged
+    uint32_t irq     = apb(b).rd(PK_REG_IRQ_STATUS);
+    uint32_t retrain = (apb(b).rd(PK_REG_STATUS) >> 9) & 3u;
+    if ((irq & PK_IRQ_ALARM) || retrain != 0) {
+      r.alarm_at = b.now();
+      r.alarms   = apb(b).rd(PK_REG_ALARMS);
+      break;
+    }
+    sample_clipped(b, r.figures, test);
+
+    // Causes of a limit flag, judged before the flags are read
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      LaneLimit& limit = r.lanes[lane];
+      int        live[kKinds], shadow[kKinds];
+      read_settings(b, lane, PK_LN_LIVE_RX, PK_LN_LIVE_TX, live);
+      read_settings(b, lane, PK_LN_SHADOW_RX, PK_LN_SHADOW_TX, shadow);
+      for (int kind = 0; kind < kKinds; ++kind) {
+        if (kind == kWrite && lane >= kTxLanes) continue;
+        int top = kTopCode[kind];
+        for (int value : {live[kind], shadow[kind]}) {
+          limit.nearest = std::min(limit.nearest, std::min(value, top - value));
+        }
+        int d = probe_distance(edges[lane], kind, live[kind], margin);
+        if (live[kind] - d < 0 && live[kind] + d > top) limit.wide = true;
+      }
+    }
+
+    uint32_t flags = apb(b).rd(PK_REG_LANE_LIMIT);
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      LaneLimit& limit = r.lanes[lane];
+      bool       set   = (flags >> lane) & 1u;
+      if (set && limit.flag_seen < 0) {
+        limit.flag_seen = b.now();
+        limit.caused    = limit.nearest < floor || limit.wide;
+      }
+      if (!set && limit.flag_seen >= 0 && limit.flag_lost < 0) limit.flag_lost = b.now();
+    }
+    if (r.irq_at < 0 && (irq & PK_IRQ_LIMIT)) r.irq_at = b.now();
+
+    bool moved = true;
+    for (size_t i = 0; i < ends.size(); ++i) {
+      EndSetting& end = ends[i];
+      end.live        = read_live(b, end.kind, end.lane);
+      moved &= start[i] - past_end(b, end) >= kInwardMove;
+      double centre =
+          std::max(0.0, std::min(double(kTopCode[end.kind]), raw_centre(b, end.kind, end.lane)));
+      if (r.first_over[i] < 0 && std::fabs(end.live - centre) > kTrackLimit + 1e-9) {
+        r.first_over[i] = b.now();
+      }
+    }
+    if (moved) {
+      r.moved_at = b.now();
+      break;
+    }
+  }
+  end_traffic(b);
+  return r;
+}
+
+// Requirement 2, data, and the limit flags of section 9.5. A flag needs a
+// setting closer than D_FLOOR to an end or a D past both ends, and nothing
+// but a reset clears it.
+void judge_inward(Bench& b, const InwardResult& r, const std::vector<EndSetting>& ends,
+                  const Counts& before, int floor, const char* test) {
+  const Figures& f = r.figures;
+
+  for (size_t i = 0; i < ends.size(); ++i) {
+    const EndSetting& end   = ends[i];
+    const LaneLimit&  limit = r.lanes[end.lane];
+    b.h.note("%s: lane %d %s live %d to %d, centre now %.2f, over 3 from %lld, %d from the end at "
+             "nearest, limit flag from %lld",
+             test, end.lane, kKindName[end.kind], r.first_live[i], end.live,
+             raw_centre(b, end.kind, end.lane), static_cast<long long>(r.first_over[i]),
+             limit.nearest, static_cast<long long>(limit.flag_seen));
+  }
+  for (int kind = 0; kind < kKinds; ++kind) {
+    b.h.note("%s: largest %s error %.2f (lane %d, clock %lld), %llu samples over %.0f", test,
+             kKindName[kind], f.worst[kind], f.worst_lane[kind],
+             static_cast<long long>(f.worst_clock[kind]),
+             static_cast<unsigned long long>(f.over[kind]), kTrackLimit);
+  }
+
+  b.h.check(r.alarm_at < 0, "%s: monitor alarm or retrain by clock %lld, ALARMS 0x%05x", test,
+            static_cast<long long>(r.alarm_at), r.alarms);
+  b.h.check(r.alarm_at >= 0 || r.moved_at >= 0,
+            "%s: the centres did not move %.0f back from their ends within %lld clocks", test,
+            kInwardMove, static_cast<long long>(kInwardLimit));
+  judge_traffic(b, f, before, test);
+
+  // Limit flags
+  uint32_t limit_reg = apb(b).rd(PK_REG_LANE_LIMIT);
+  bool     any_flag  = false;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    const LaneLimit& limit = r.lanes[lane];
+    any_flag |= limit.flag_seen >= 0;
+    b.h.check(limit.flag_seen < 0 || limit.caused,
+              "%s: lane %d limit flag at %lld with its settings %d or more from the ends and D "
+              "inside the range, D_FLOOR %d",
+              test, lane, static_cast<long long>(limit.flag_seen), limit.nearest, floor);
+    b.h.check(limit.flag_lost < 0,
+              "%s: lane %d limit flag set at %lld and clear at %lld with no reset", test, lane,
+              static_cast<long long>(limit.flag_seen), static_cast<long long>(limit.flag_lost));
+    uint32_t stat = apb(b).lane_rd(lane, PK_LN_LANE_STAT);
+    b.h.check(bool(stat & PK_LN_STAT_LIMIT) == bool((limit_reg >> lane) & 1u),
+              "%s: lane %d LANE_STAT 0x%03x against LANE_LIMIT 0x%05x", test, lane, stat,
+              limit_reg);
+  }
+
+  // LIMIT in IRQ_STATUS exactly when a flag was raised
+  uint32_t irq = apb(b).rd(PK_REG_IRQ_STATUS);
+  b.h.note("%s: LANE_LIMIT 0x%05x, IRQ_STATUS 0x%03x, LIMIT first seen at %lld", test, limit_reg,
+           irq, static_cast<long long>(r.irq_at));
+  b.h.check(bool(irq & PK_IRQ_LIMIT) == any_flag,
+            "%s: IRQ_STATUS 0x%03x with %s limit flag seen", test, irq, any_flag ? "a" : "no");
+
+  uint32_t proto = apb(b).rd(PK_REG_PROTO);
+  uint32_t wrong = PK_IRQ_PROTO | PK_IRQ_UPD_TIMEOUT | PK_IRQ_UPD_DEADLINE | PK_IRQ_ALARM |
+                   PK_IRQ_ESCALATION;
+  b.h.check(proto == 0 && (irq & wrong) == 0, "%s: PROTO 0x%x, IRQ_STATUS 0x%03x", test, proto,
+            irq);
+}
+
+// Eyes cut by a range end, restored at their centres, drift back toward the
+// middle of the range. Seed 1 holds both thresholds of track_range_end and
+// the top-end phases of track_end_phase.2, seed 2 the phases at 0 with the
+// gate at RL + 6.
+int test_track_end_inward(const TestArgs& args) {
+  const char*             test = "track_end_inward";
+  Bench                   b(args);
+  const bool              top  = args.seed % 2 == 1;
+  const int               gate = b.h.timing().rl + (top ? 4 : 6);
+  std::vector<EndSetting> ends;
+  if (top) {
+    ends = threshold_ends(b);
+  } else {
+    calm_offsets(b, {});
+  }
+  for (const EndSetting& end : phase_ends(b, top, gate)) ends.push_back(end);
+  restore_with_edges(b, gate, test);
+  check_cut_edges(b, ends, "restored", test);
+
+  uint32_t track  = apb(b).rd(PK_REG_TRACK);
+  int      margin = static_cast<int>((track >> 4) & 0xFFu);
+  int      floor  = static_cast<int>((track >> 12) & 0xFu);
+  drift_to_ends(b, ends, -1, kInwardLimit);
+  Counts       before = b.counts();
+  InwardResult r      = run_inward(b, ends, floor, margin, test);
+  judge_inward(b, r, ends, before, floor, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
 }  // namespace
 
 const std::vector<TestInfo>& end_tests() {
@@ -456,6 +719,7 @@ const std::vector<TestInfo>& end_tests() {
       {"track_range_end", test_track_range_end, false},
       {"track_end_phase", test_track_end_phase, false},
       {"track_end_trained", test_track_end_trained, false},
+      {"track_end_inward", test_track_end_inward, false},
   };
   return list;
 }
