@@ -24,6 +24,7 @@ export VERILOG_FILES        = $(addprefix $(PK_ROOT)/rtl/,$(filter %.v,$(PK_LIST
 export VERILOG_INCLUDE_DIRS = $(addprefix $(PK_ROOT)/rtl/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(PK_LIST))))
 export VERILOG_DEFINES      = -D PK_ASAP7_MACROS
 export SDC_FILE             = $(PK_ROOT)/syn/constraints.sdc
+export PK_SYN_DIR           = $(PK_ROOT)/syn
 
 # ----------------------------------------------------------------------------
 # Macros
