@@ -4,8 +4,9 @@
 
 # The slice is far past the size that one layout run takes, so every unit
 # is synthesized and laid out alone, from syn/config.mk and
-# syn/constraints.sdc, with the full clock and the port budgets of the slice.
-# pk_glue holds the top's reset synchronizer and DFI input register.
+# syn/constraints.sdc, with the full clock and the port budgets of
+# syn/budgets.tcl. pk_glue holds the top's reset synchronizer and DFI input
+# register.
 PNR_UNITS ?= pk_glue pk_reg pk_seq pk_aln pk_mon pk_upd pk_tim pk_thr pk_pat pk_cod pk_eye pk_dft
 PNR_BUILD := $(BUILD)/pnr
 PNR_RUNS  ?= 2

@@ -2,10 +2,10 @@
 # pnr_hold.tcl : hold repair of a unit's ports after the clock tree
 # ============================================================================
 
-# A unit laid out alone takes every input port at the slice's minimum delay,
-# against flops behind its own clock tree, so thousands of ports miss hold
-# and the flow's repair stops at its buffer limit. Repair runs again here
-# with a higher limit, and the cells are legalized after it.
+# A unit laid out alone takes every input port 30 ps after the edge, against
+# flops behind its own clock tree, so thousands of ports miss hold and the
+# flow's repair stops at its buffer limit. Repair runs again here with a
+# higher limit, and the cells are legalized after it.
 repair_timing -hold -hold_margin 0 -max_buffer_percent 60
 detailed_placement
 check_placement -verbose
