@@ -1155,15 +1155,26 @@ The bound checkers read internal signals that synthesis flattens, so the
 
 Every unit, and the top glue (reset synchronizer, DFI input register and
 termination) as ``pk_glue``, is laid out alone at the slow (WC) and fast (BC)
-corners with the slice's clock. Every port but the clock carries the slice's
-budget as separate maximum and minimum delays, as listed in the table below.
+corners with the slice's clock and a clock tree of its own. Every port but
+the clock carries separate maximum and minimum delays. A port of the slice
+keeps the slice's budget. A port between units takes the arrival budget A of
+its net from ``syn/budgets.tcl`` and the wire allowance W, which is 0.05 T,
+or 0.08 T for a net through the owner compares or the edge select of the top
+level. T is the clock period and U the setup uncertainty of 50 ps. The
+delays are listed in the table below.
 
 ==================  ==========  ==========
 Port                Maximum     Minimum
 ==================  ==========  ==========
-Input               750 ps      30 ps
-Output              750 ps      -20 ps
+Slice input         750 ps      30 ps
+Slice output        750 ps      -20 ps
+Unit input          A + W       30 ps
+Unit output         T - U - A   -10 ps
 ==================  ==========  ==========
+
+An output that feeds both a port of the slice and other units
+(``dram_cmd_valid``, ``dram_cmd_op`` and ``seq_init_complete``) takes the
+unit maximum and the slice minimum.
 
 The asynchronous reset of the slice (``pk_rst_n``) reaches only the reset
 synchronizer and is not timed. A unit passes with every net routed, no router
