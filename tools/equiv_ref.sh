@@ -12,6 +12,12 @@
 # unit it takes longer than the check. A bit that Yosys cannot prove stays
 # in the reference and leaves the check without a pair, so it fails.
 # Logic that no output reads goes too, as it does in synthesis.
+#
+# A bit that synthesis removed as unused can still feed logic in the
+# reference whose result does not depend on it (the low bit of a sum that
+# is only compared with an even bound, for example). Such a bit is cut to x,
+# which the check takes as a free value, so the netlist must agree for
+# every value of it and the cut can hide no difference.
 set -euo pipefail
 
 top=$1
@@ -23,6 +29,12 @@ script=$dir/constants.ys
 # is dropped so that the word is named, and brackets match any character.
 patterns=$(awk -F'\t' '$2 == "removed" && $6 ~ /^constant/ { print $1 }' "$ladder" |
   sed -e 's/\[[0-9]*\]$//' -e 's/[][]/?/g' | sort -u | sed -e 's/^/w:/' | tr '\n' ' ')
+
+# Register bits removed as unused, as their words and as the bits alone
+unused=$(awk -F'\t' '$2 == "removed" && $6 == "unused" { print $1 }' "$ladder" | sort -u)
+unused_words=$(sed -e 's/\[[0-9]*\]$//' -e 's/[][]/?/g' <<< "$unused" | sort -u |
+  sed -e '/^$/d' -e 's/^/w:/' | tr '\n' ' ')
+unused_bits=$(sed -e 's/[][]/?/g' <<< "$unused" | sed -e '/^$/d' -e 's/^/w:/' | tr '\n' ' ')
 
 {
   if [ -f "$dir/in/rtl.v.boxes" ]; then
@@ -42,6 +54,13 @@ patterns=$(awk -F'\t' '$2 == "removed" && $6 ~ /^constant/ { print $1 }' "$ladde
     fi
   done
 
+  # Unused bits cut free
+  if [ -n "$unused_bits" ]; then
+    echo "splitnets $unused_words"
+    echo "cutpoint -undef $unused_bits"
+    echo "opt_clean"
+  fi
+
   # Logic outside the input cone of the outputs, such as a register that
   # only feeds itself, and unread top bits of register words
   echo "select -set cone o:* %ci*"
@@ -57,3 +76,6 @@ yosys -q -l "$dir/constants.log" -s "$script" > /dev/null
 constant=$(grep -c '^Setting constant' "$dir/constants.log" || true)
 echo "constant register bits: $constant proved in the reference," \
   "$(awk -F'\t' '$2 == "removed" && $6 ~ /^constant/' "$ladder" | wc -l) removed by synthesis"
+if [ -n "$unused_bits" ]; then
+  echo "unused register bits cut free in the reference: $(wc -l <<< "$unused")"
+fi
