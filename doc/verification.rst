@@ -1158,10 +1158,11 @@ termination) as ``pk_glue``, is laid out alone at the slow (WC) and fast (BC)
 corners with the slice's clock and a clock tree of its own. Every port but
 the clock carries separate maximum and minimum delays. A port of the slice
 keeps the slice's budget. A port between units takes the arrival budget A of
-its net from ``syn/budgets.tcl`` and the wire allowance W, which is 0.05 T,
-or 0.08 T for a net through the owner compares or the edge select of the top
-level. T is the clock period and U the setup uncertainty of 50 ps. The
-delays are listed in the table below.
+its net from ``syn/budgets.tcl`` and the wire allowance W, which is 0.05 T.
+A net through a gate of the top level has a larger W, 0.11 T through the
+owner compares and 0.20 T through the edge select. T is the clock period
+and U the setup uncertainty of 50 ps. The delays are listed in the table
+below.
 
 ==================  ==========  ==========
 Port                Maximum     Minimum

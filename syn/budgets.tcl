@@ -6,11 +6,14 @@
 # ----------------------------------------------------------------------------
 # Allowances
 # ----------------------------------------------------------------------------
-# Top-level route and buffering of one net between two units, and the extra
-# time of a net that also passes the top-level gates (the owner compares on
-# own, the edge select on the trained edges).
+# Top-level route and buffering of one net between two units
 set budget_wire 0.05
-set budget_gate 0.03
+
+# Extra time of a net that also passes the top-level gates. The top level is
+# not laid out, so each value is set above a synthesis estimate of its logic
+# alone at the slow corner, with the port loads of a unit.
+set budget_gate_own  0.06
+set budget_gate_edge 0.15
 
 # ----------------------------------------------------------------------------
 # Arrival at unit outputs
@@ -92,11 +95,15 @@ set budget_drivers {
   pk_upd  {seq_restore reg_restore_start reg_eye_start eye_accept}
 }
 
-# Inputs that also pass the top-level gates
-set budget_gated {
-  pk_thr {own}
-  pk_tim {own}
-  pk_eye {own}
-  pk_dft {own thr_edge_* tim_edge_*}
-  pk_reg {thr_edge_* tim_edge_*}
-}
+# Inputs that also pass the top-level gates, each with its allowance: the
+# owner compares on own and the edge select on the trained edges
+set budget_gated [dict create \
+  pk_thr [list own        $budget_gate_own] \
+  pk_tim [list own        $budget_gate_own] \
+  pk_eye [list own        $budget_gate_own] \
+  pk_dft [list own        $budget_gate_own \
+               thr_edge_* $budget_gate_edge \
+               tim_edge_* $budget_gate_edge] \
+  pk_reg [list thr_edge_* $budget_gate_edge \
+               tim_edge_* $budget_gate_edge] \
+]

@@ -54,10 +54,11 @@ set slice_out_min  -20
 # wire allowance W. The driver must have the output valid by A, and the
 # receiver takes it at A + W, so a path between units is timed in parts that
 # sum to one period less the uncertainty, which only the capturing unit
-# charges. A unit that passes an input to an output through logic is
-# checked against both budgets. For hold, every driver keeps its output
-# stable for unit_hold after the edge, and every receiver assumes exactly
-# that.
+# charges. A net through a gate of the top level adds that gate's allowance
+# to the receiver's input delay. A unit that passes an input to an output
+# through logic is checked against both budgets. For hold, every driver
+# keeps its output stable for unit_hold after the edge, and every receiver
+# assumes exactly that.
 set unit_hold 30
 
 proc budget_base {port} {
@@ -65,10 +66,10 @@ proc budget_base {port} {
   return $name
 }
 
-proc budget_match {patterns name} {
-  foreach pattern $patterns {
+proc budget_gate {gated name} {
+  foreach {pattern share} $gated {
     if {[string match $pattern $name]} {
-      return 1
+      return $share
     }
   }
   return 0
@@ -121,10 +122,7 @@ if {$layout_top eq "pk_slice"} {
     if {[dict exists $own_drivers $name]} {
       set driver [dict get $own_drivers $name]
     }
-    set share [expr {[budget_arrival $driver] + $budget_wire}]
-    if {[budget_match $own_gated $name]} {
-      set share [expr {$share + $budget_gate}]
-    }
+    set share [expr {[budget_arrival $driver] + $budget_wire + [budget_gate $own_gated $name]}]
     dict lappend input_groups [expr {round($share * $clk_period)}] $port
   }
 
