@@ -128,8 +128,8 @@ low. ``X_ld`` loads, for every lane whose probe enable is high, the probe value
 into live, shadow and previous in one clock. Timing training also loads the
 gate delay with ``tim_prb_gate_en``.
 
-The store registers ``aln_busy`` once, and each lane's AFE registers keep
-their value while that copy is high. A probe written on an idle lane reaches
+The store registers ``aln_pin_busy`` once, and each lane's AFE registers
+keep their value while that copy is high. A probe written on an idle lane reaches
 the AFE two clocks after its write. A probe dropped by an abandoned step, or
 by a change of owner, while a controller burst keeps the lane busy reaches
 the AFE only once that burst has ended (interface specification, section 8),
@@ -168,7 +168,9 @@ ends, which is timed against the slice's REFs (section 3.9). The sequencer
 issues its own REF from the clock after such a grant, before the job itself
 starts, and until the job has ended. ``mon_retrain_req`` is high while any
 alarm that may cause a retrain is raised, and ``mon_all_clear`` is the
-all-clear condition of the interface specification, section 5.5.
+all-clear condition of the interface specification, section 5.5. The
+swap waits on ``aln_pin_busy`` (section 3.1) and on the command of its own
+clock, and the window deadline counts from the grant while that wait lasts.
 
 The update controller reports one-clock events on ``upd_evt`` and its retrain
 state on ``upd_retrain_state``, as the two tables below list.
@@ -177,7 +179,10 @@ state on ``upd_retrain_state``, as the two tables below list.
 Bit  Event on ``upd_evt``
 ===  =====================================================
 0    Response timeout, request withdrawn
-1    Window deadline reached with a lane busy
+1    Tracking window ended without a swap, with no swap
+     clock up to and including the clock WIN_DEADLINE
+     clocks after the grant or with the acknowledge low
+     before the swap
 2    Acknowledge sampled while the request was low
 3    Escalation stopped at RETRAIN_LIMIT
 4    Swap
@@ -203,9 +208,14 @@ The alignment unit registers ``afe_rx_sym`` (also driven as ``aln_raw_sym``)
 and keeps the last three words of every RX lane. A coarse stage selects 48
 symbols at a multiple of eight and a fine stage shifts by 0 to 7, so
 ``aln_rx_sym`` in clock *f* holds samples 40(*f* - 6) + position + *j*. The
-position of a burst is the value of ``upd_rx_pos`` in the clock in which the
-burst's newest word is on ``afe_rx_sym`` (clock *f* - 3). It is carried
-through both stages with the data, so a change never splits a burst.
+position of a burst is the value of ``upd_rx_pos`` two clocks before the
+clock in which the burst's newest word is on ``afe_rx_sym`` (clock *f* - 5,
+the position clock of the interface specification, section 8). Two registers
+delay ``upd_rx_pos`` on its way to the window, and the position is then
+carried through both stages with the data, so a change never splits a
+burst. The delay puts the position clock of a read with a trained gate
+inside its pin interval, so the hold that protects the pins also protects
+the framing.
 
 The gate line is a shift register of 93 tags. A RD or RDTR on the DRAM port
 in clock *c* is placed so that it leaves in clock *c* + GATE, and a WR so that
@@ -229,27 +239,37 @@ index *j* + *d*, and symbols past 39 go out in clock *z* + 3, where the next
 burst starts. Symbols that carry no burst are the middle level.
 ``afe_tx_en`` is high in every clock whose word carries a burst symbol.
 
-The busy bits rise in the clock after the issue clock and fall as the table
-below gives. No bit clears early and none is late.
+The unit keeps two busy vectors, both rising in the clock after the issue
+clock. ``aln_busy`` is the busy lane of the interface specification, section
+8. It ends when the burst's result has returned and the burst has left the
+pins, and the codec, the engines, the eye scanner, the tracker and the
+sequencer wait on it. ``aln_pin_busy`` ends two clocks before the last held
+clock of the same section, after which an AFE code may change, and the
+update controller and the settings store use it. The table below gives the
+last clock of each. No bit clears early and none is late.
 
-==============  ==========  ============================================
-Command         Lanes       Last busy clock (port clock *c*)
-==============  ==========  ============================================
-RD, RDTR        0 to 17     The later of the frame clock (*c* + GATE)
-                            and the clock after the pin interval (*c* +
-                            RL + 1)
-WR, WRTR        0 to 15     One clock after the last ``afe_tx_sym`` word
-                            of the burst (*c* + WL, or *c* + WL + 1 when
-                            any lane has a delay)
-WR              16, 17      WCRC frame clock
-==============  ==========  ============================================
+==============  ==========  ===================================  ===================================
+Command         Lanes       ``aln_busy`` (port clock *c*)        ``aln_pin_busy``
+==============  ==========  ===================================  ===================================
+RD, RDTR        0 to 17     The later of the frame clock *f*     The later of *c* + RL - 1 and
+                            (*c* + GATE) and *c* + RL + 1        *f* - 7
+WR, WRTR        0 to 15     One clock after the last             As ``aln_busy``
+                            ``afe_tx_sym`` word of the burst
+                            (*c* + WL, or *c* + WL + 1 when any
+                            lane has a delay)
+WR              16, 17      The later of the WCRC frame clock    The later of *c* + WL + WCRCL - 1
+                            *f* and *c* + WL + WCRCL + 1         and *f* - 7
+==============  ==========  ===================================  ===================================
 
-A read loads its counter with CMD_DELAY + RL + 1 at the issue, and the gate
-line's read tail keeps the lanes busy until the frame, so the later of the
-two ends the span. The pin term decides only while the gate is below RL + 1,
-as it is before the gate step of training. Write CRCs count only to the DRAM port and
-then rely on the gate line's WCRC tail.
-
+A read loads a counter with CMD_DELAY + RL + 1 at the issue, and a WR loads
+one for the EDC lanes with CMD_DELAY + WL + WCRCL + 1. Each keeps
+``aln_busy`` while it is not zero and ``aln_pin_busy`` while it is above 2.
+The frame terms come from the gate line's tail of each kind, which holds the
+clocks left to the youngest frame, so they follow a frame that was pushed
+back behind an earlier one. ``aln_busy`` keeps a lane's bit while the tail
+is not zero and ``aln_pin_busy`` while it is above 7. Every bit of
+``aln_pin_busy`` is therefore also set in ``aln_busy``, and an engine that
+moves a probe only on an idle lane never meets the store's hold.
 
 3.2 Lane codec
 --------------
@@ -336,6 +356,17 @@ centre had moved by that margin, so the setting wandered by more than three
 steps before it was pulled back. The trained value for RANGE is the midpoint
 of the edges.
 
+An edge on the end of its range (threshold 0 or 127, read phase 0 or 5,183,
+write phase 0 or 1,023) marks where the sweep stopped and not where the eye
+closes, so half the measured width undersizes the eye. When exactly one edge
+lies on its range end, D is the distance from the live value to the other
+edge plus D_MARGIN, if that is more than half the width plus D_MARGIN. The
+one-sided points that form the first reference then lie D_MARGIN outside
+the uncut edge, in the error slope, where half the cut width would put them
+inside the eye with a sum of zero. The rule is applied in the point unit, so
+every parameter takes it. D follows the live value there, but a one-sided
+reference keeps the D at which it was summed, as described below.
+
 A side closer to its range end than D is not probed, because a symmetric clip
 would put both points inside the eye and vote nothing. Both probe points then
 go to the other side, and their sum of eight bursts is compared with a
@@ -359,6 +390,12 @@ of D_MARGIN, a clear TRACK.ENABLE and new edges. A retrain grant drops it,
 because the alarm behind a retrain may come from a changed eye. A parameter
 without a reference takes its first one-sided sum as the reference and casts
 no vote, and after a retrain that sum is taken at the trained setting.
+A reference of two or less can only vote toward the rail, because a vote
+away from it needs a sum more than two below the reference. The error slope
+just outside an edge is shallow, so the first sum can be that small even
+D_MARGIN outside an uncut edge. Such a lane follows an eye that drifts into
+its range end but not one that drifts back toward mid-range, until a retrain
+drops the reference.
 
 A vote at the trained eye edge against PASS_TOL cannot stand in for the
 reference. Four bursts at the trained edge mostly pass, and they fail as
@@ -370,6 +407,16 @@ middle of the range on average and at most 2.51 codes from the centre,
 against 0.90 and 4.73 codes when every pair feeds the reference, a reference
 is cleared by a TRACK change and a parameter without one votes at its
 trained edge.
+
+With the thresholds restored at eyes centred at codes 123.5 and 4.5, whose
+sweeps stop at the DAC ends, and drifting into the ends at one code per
+20,000 clocks (``make -f dv/unit/dft/dft.mk dft-model-cut``), the model
+keeps every threshold within 2.50 codes of its centre clipped to 0 to 127,
+and all 288 thresholds whose centre passed an end are held at the limit.
+With D sized from half the cut width, the error reaches 4.00 codes and 120
+of the 288 reach the limit. When the same eyes drift toward mid-range
+instead (the same target with ``DFT_ARGS=inward=1``), neither rule follows
+them, with errors of 9.50 and 7.50 codes.
 
 The edges come from the last training run of each step. For a lane and
 parameter whose step has not run since reset, the edges written to the EDGE

@@ -17,6 +17,10 @@ what each test checks itself:
 
 1. No RX PI code, threshold code or TX PI code of a lane changes while a burst
    of that lane is in flight or within the settle time before it is sampled.
+   A burst is in flight over the clocks that it holds (interface
+   specification, section 8). The bound checker ``pk_upd_hold_chk`` also
+   checks the positions and symbol delays, which are not ports, and the
+   position clock of every frame.
 2. Read data equals written data whenever the channel model reports the eye
    open at the slice's AFE settings, and ``dfi_rddata_err`` is then low.
 3. Every tracking request ends in a grant and a swap that changes the AFE codes
@@ -115,6 +119,29 @@ train_accuracy             1 to 16    Training from reset with the default sweep
                                       its reported edges and run at least
                                       MIN_WIDTH wide, all lanes passed, training
                                       within 400,000 clocks, then traffic
+train_noise                1, 2, 3,   Training from reset with the default sweep      Target 1
+                           5, 6, 20,  settings and the aggressor pattern on (VICTIM
+                           24, 31     0x31E4B), on channels whose levels are joined
+                                      by straight lines between symbol centres, with
+                                      no other ISI. Skews up to 4 UI, receive and
+                                      transmit drawn apart, offsets up to 20 codes,
+                                      Gaussian noise at the slice's and the DRAM's
+                                      slicers. Noise of 1.5, 1.7, 1.85, 1.98, 2.2,
+                                      2.4, 2.6 or 2.8 LSB, seed s taking entry
+                                      (s - 1) mod 8 from 0. Every read and write
+                                      phase within 2 PI steps and every threshold
+                                      within 2 codes of the centres of the lane
+                                      settings formulas, all lanes passed,
+                                      training within 400,000 clocks, every lane's
+                                      error printed
+train_offset_corner        1, 5, 10,  As train_noise at 2.2 LSB with the aggressor    Target 1,
+                           79, 106,   pattern off, one lane (7s mod 18) with upper    thresholds
+                           109        and lower slicer offsets of -19.5 and +19.5     at the range
+                                      codes. Its eyes are centred at codes 107.5 and  ends
+                                      20.5, with the +1 level past code 127 and the
+                                      -1 level below code 0, and its thresholds are
+                                      judged against these centres like every other
+                                      setting.
 dead_lane                  1          One lane with both eyes closed: LANE_DEAD and   Dead lane
                                       LANE_PASS as the model's step outcome gives
                                       them, LANE_STAT, the DEAD_LANE interrupt and
@@ -253,6 +280,53 @@ update_cost            1      RL 8, tREFI 256, random traffic at 70%. 1,000     
                               request. Maximum and mean printed.
 update_cost_rl16       1      As update_cost at RL 16                           Target 3,
                                                                                 finding 2
+update_cost_max        1      CMD_DELAY 8, RL 16, WL 8, WCRCL 4, SETTLE 4,      Target 3
+                              GATE 21, TRACK.ENABLE clear, MIN_INTERVAL 16.
+                              The controller issues a RD in every clock in
+                              which it owns the bus, grants in the clock
+                              after it first sees the request, and drops its
+                              acknowledge and issues a RD in the first clock
+                              with the request low. 60 UPDATE_REQ, each with
+                              overrides on two lanes, written between
+                              refresh gaps. Every window granted and swapped
+                              in one clock, and its blocked traffic, from the
+                              last command before the grant to the first
+                              after it, at most 32 clocks. Every read checked
+                              against the settings and changes of its sample
+                              interval, no error counted, no interrupt.
+                              Maximum and mean printed.
+update_cost_max_write  1, 2   As update_cost_max with a WR in every clock in    Target 3
+                              which the controller owns the bus, at WCRCL 4
+                              (seed 1) and 8 (seed 2). No TX lane changes
+                              within SETTLE of a data word and no EDC lane
+                              within SETTLE of a CRC word, and every address
+                              reads back.
+update_cost_settle     1 to   As update_cost_max at H = 11, the largest that    Target 3
+                       3      TIMING accepts. SETTLE 15 and GATE RL + 5 with
+                              CMD_DELAY 4, RL 16, WL 1 (seed 1), CMD_DELAY 1,
+                              RL 16, WL 4 (seed 2) and CMD_DELAY 1, RL 4, WL 4
+                              (seed 3). The first command after every other
+                              window is a WR, judged as in
+                              update_cost_max_write.
+update_timeout_zero    1      RESP_TIMEOUT 0, controller never acknowledges.    Zero values
+                              Three requests each high for exactly 1 clock,
+                              withdrawn with UPD_TIMEOUT, live and shadow
+                              kept, each retry ACK_LATENCY + BACKOFF after the
+                              fall. Three more at RESP_TIMEOUT 1 with the same
+                              timing. A grant in the rise clock at
+                              RESP_TIMEOUT 0 is taken and swaps the overrides
+                              in.
+update_deadline_zero   1, 2   WIN_DEADLINE 0, ACK_LATENCY 0, acknowledge in     Zero values
+                              the rise clock. Seed 1 has a RD in every clock
+                              in which the controller owns the bus: each
+                              window ends without a swap, the request falls 2
+                              clocks after the grant, UPD_DEADLINE, live and
+                              shadow kept, retry 1 + BACKOFF after the fall,
+                              and with the reads stopped the retry swaps.
+                              Seed 2 has no traffic: AFE change 3 clocks and
+                              request fall H + 2 clocks after the grant, no
+                              UPD_DEADLINE. Three windows at 0 match three at
+                              WIN_DEADLINE 1 and ACK_LATENCY 1.
 update_timeout         1      Controller never acknowledges, RESP_TIMEOUT       Handshake,
                               200, BACKOFF 300. Three withdrawals after         timeout
                               exactly RESP_TIMEOUT clocks, retry ACK_LATENCY
@@ -488,6 +562,13 @@ ref_init_phase         1 to   A restore at tREFI 8, tRFC 4, ACK_LATENCY 4,      
                               clocks, so the seeds give its commit every phase
 =====================  =====  ================================================  ==============
 
+The tests from update_cost_max to update_deadline_zero run a watch of their
+own in place of the port watch. It measures each window from the
+controller's last command before the grant to its first command after the
+acknowledge falls, and it judges every controller read and write against
+the AFE changes of its lanes in the SETTLE clocks up to its pin interval and
+in the interval after it.
+
 4.3 Minimal Build
 -----------------
 
@@ -691,7 +772,37 @@ track_config_change  1, 2,   300,000 clocks of drift and traffic as in         T
                              until 16 gaps after the return to 2 the lag is
                              not judged, and no step may leave a setting over
                              3 from its centre and further from it.
+track_range_end      1       Restore with lane 7's upper eye centred at code   Target 2,
+                             123.5 and lane 2's lower eye at 4.5 (slicer       case S5,
+                             offsets of 35.5 codes, noise 1.66 LSB), edges     section 9.5
+                             cut at the range ends, TRACK at its reset value
+                             and traffic at 50%. Both centres drift until
+                             they are a code past the ends, and 8,192 clocks
+                             more. Every setting within 3 of its centre
+                             clipped to the range at every sample and swap,
+                             no read or write lost or wrong, the limit flags
+                             of these two lanes and no other, LIMIT and
+                             ``irq``.
+track_end_phase      1, 2    As track_range_end for lane 5's read eye and      Target 2,
+                             lane 11's write eye, each centred 4.5 steps from  case S5,
+                             an end of its range. Seed 1 takes the ends at     section 9.5
+                             phase 0 with the gate at RL + 6 and the receive
+                             skew of every other lane at 1 to 3.5 UI. Seed 2
+                             takes the ends at 5,183 and 1,023 with the gate
+                             at RL + 4 and the other skews at -3.5 to -1 UI.
+track_end_trained    1       The channel of track_range_end brought up by      Target 2,
+                             training, whose sweeps stop at codes 127 and 0.   case S5,
+                             Every lane passes, then the checks of             section 9.5
+                             track_range_end.
 ===================  ======  ================================================  =============
+
+The range-end tests that restore write every lane's edges as a sweep would
+measure them: the first and last whole code or step inside the channel
+model's published eye, cut at the end of the range. Against a training of
+the same channel these edges are about one code narrower (codes 110 and 18
+where training measures 109 and 19). Every slicer that is not named keeps
+its offset within 10 codes, so no other lane comes near a range end and a
+limit flag on it fails the run.
 
 The port checker adds one assertion for these tests. In a refresh gap while
 ``dfi_init_complete`` is high and no retrain or eye scan is requested, a

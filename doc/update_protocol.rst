@@ -16,8 +16,9 @@ make a change safe meet in this unit and are collected here.
 The protocol guarantees the four properties below, which the models of
 section 7 check:
 
-1. No AFE code of a lane changes while a burst of that lane is in flight, and
-   no burst reaches a pin within SETTLE clocks of a change of its lane.
+1. No AFE code of a lane changes in a clock that a burst of that lane holds
+   (interface specification, section 8), and no burst reaches a pin within
+   SETTLE clocks of a change of its lane.
 2. Every update request ends in a grant and a swap, or in a timeout or
    withdrawal that leaves live unchanged.
 3. A rollback restores exactly the live code that the last swap replaced.
@@ -109,15 +110,22 @@ Quiet interval of H1 complete          Stale acknowledge
 3.2 Drain, swap and release
 ---------------------------
 
-After the grant the window waits until ``aln_busy`` is zero. A lane is busy
-from its command's issue clock, including that clock, until the burst is
-framed or has left the pins, and a WR keeps both EDC lanes busy until its CRC
-word is compared. The issue clock must be included because a controller that
-breaks H5 can issue a command in the very clock in which the swap is decided.
+After the grant the window waits until ``aln_pin_busy`` is zero and no burst
+command is issued. A lane's bit is high from the clock after a burst
+command's issue clock up to two clocks before the burst's last held clock *L*
+(interface specification, section 8), which is the last clock in which the
+burst's samples or its position clock use the lane's codes. The issue clock
+must be included because a controller that breaks H5 can issue a command in
+the very clock in which the swap is decided.
 
 The swap is decided in clock *s* and copies shadow into live and live into
 previous for every lane at the end of that clock. The AFE output registers
-follow in clock *s* + 2. The request stays high for H clocks after *s*, where
+follow in clock *s* + 2, the clock after the last held clock of every burst
+issued before *s*, and the alignment takes the new positions for the bursts
+whose position clock is *s* + 2 or later. Live changes in clock *s* + 1,
+which can be the last held clock of a burst, but live acts on no burst
+before the AFE outputs do. The request stays high for H clocks after *s*,
+where
 
     H = max(2, SETTLE + 1 - CMD_DELAY - min(RL, WL))
 
@@ -129,14 +137,35 @@ uses the fact that the write data of a WR issued in clock *c* leaves the pins
 in clock *c* + CMD_DELAY + WL. With the defaults H is 2 and the request falls
 in clock *s* + 3.
 
+A burst command driven on the DFI in the clock before the acknowledge, and
+issued in the grant clock *g*, has its DRAM port clock at *c* = *g* +
+CMD_DELAY and its last held clock at *L*. The swap then comes in clock *g* +
+CMD_DELAY + (*L* - *c*) - 1, and the request falls H + 1 clocks later, so
+the window blocks
+
+    CMD_DELAY + (L - c) + H + 1
+
+clocks of traffic. For a RD, *L* - *c* is the larger of RL + 1 and GATE - 5.
+For a WR it is the largest of WL + WCRCL + 1, WL + WCRCL - RL + GATE - 5 and
+WL + 2 (WL + 3 with a symbol delay). With a gate of RL + 4 to RL + 6 the
+frame terms never decide, and a window after a RD blocks RL + CMD_DELAY + H
++ 2 clocks, 28 at CMD_DELAY 8, RL 16 and H 2. Where H is above 2 that is RL
++ SETTLE - min(RL, WL) + 3, the least that any window can block.
+
 3.3 Deadline and early release
 ------------------------------
 
-If a lane is still busy WIN_DEADLINE clocks after the grant, the window ends
-without a swap. Live and shadow are kept, the request falls, ``upd_evt`` bit 1
-is raised, and a new request follows the quiet interval and BACKOFF. Lanes can
-be busy that long only if the controller broke H5. An acknowledge that falls
-before the swap ends the window the same way.
+If there is no swap clock up to and including clock *g* + WIN_DEADLINE, the
+window ends without a swap. Live and shadow are kept, the request falls,
+``upd_evt`` bit 1 is raised, and a new request follows the quiet interval
+and BACKOFF. A burst driven in the clock before the acknowledge puts the
+swap CMD_DELAY + (*L* - *c*) - 1 clocks after the grant (section 3.2), so a
+WIN_DEADLINE below that can end the window of a controller that keeps every
+rule without a swap. With the default WIN_DEADLINE of 64 and a gate of RL +
+4 to RL + 6, a window ends at the deadline only if the controller broke H5.
+An acknowledge that is low in a clock after the grant, up to and including
+the clock that would have been the swap clock, ends the window the same
+way.
 
 4 Refresh Gaps and Verify
 =========================
@@ -286,9 +315,12 @@ Tracker step           Shadow takes the tracker value
 
 The AFE outputs and the positions and symbol delays to the alignment unit are
 registers loaded every clock from the owner's probe where its enable is high
-and from live elsewhere. They change only when live or a probe changes. A
-lane's PI code and its position, and a TX PI code and its symbol delay, come
-from one register each and always change in the same clock.
+and from live elsewhere, and they keep their value while ``aln_pin_busy``
+of the lane was high in the clock before. They change only when live or a
+probe changes. A lane's PI code and its position, and a TX PI code and its
+symbol delay, come from one register each and always change in the same
+clock. The alignment takes the position two clocks later, at the position
+clock of the interface specification, section 8.
 
 7 Model Check
 =============
@@ -298,10 +330,11 @@ from one register each and always change in the same clock.
 
 Two Murphi models check the protocol at the smallest sizes at which its
 requests collide. ``make -C dv/model`` builds and runs both, then removes each
-rule of section 8 in turn and expects its counterexample. The run takes about
-two minutes and is outside CI. Each verifier is generated by rumur and compiled with ``-O2 -mcx16``, and a
-run longer than 300 seconds fails. Idle fields are left undefined, and reading
-one is an error.
+rule of section 8 in turn and expects its counterexample. The run is outside
+CI and took 4 minutes with the shipped models on two threads
+(``MODEL_THREADS=2``), on a loaded machine. Each verifier is generated by
+rumur and compiled with ``-O2 -mcx16``, and a run longer than 300 seconds
+fails. Idle fields are left undefined, and reading one is an error.
 
 The handshake model steps the update controller, a controller that may
 acknowledge promptly, late, in the withdrawal clock or never, two lanes (a DQ
@@ -310,24 +343,27 @@ and tracker shadow writes, alarms and escalation. A controller that breaks H5
 may issue RD or WR inside a tracking window. An acknowledge that a state does
 not expect is an error.
 
-The pipeline model steps the issue-clock busy bits, the command delay, bursts
-to their pins and framing, the swap decision, the store's live, shadow and
-previous, the probe registers and the AFE output register, and checks every
-burst against the settle time at its pin.
+The pipeline model steps the issue-clock busy and pin busy bits, the command
+delay, bursts to their pins, position clocks and frames, the swap decision,
+the store's live, shadow and previous, the probe registers and the AFE output
+register with its hold. It checks every burst against the settle time at its
+pin and against a code change up to its last pin interval and its position
+clock, which is *f* - 5, or *f* - 3 with rule C13 removed. The pin busy bits
+follow the last held clock of the interface specification, section 8.
 
 The sizes and results of the two models are listed in the table below. The
-run times are for eight threads.
+run times are for two threads.
 
 =============  ============================================  ========  ===========
 Model          Sizes                                         States    Time
 =============  ============================================  ========  ===========
-Handshake      ACK_LATENCY 2, RESP_TIMEOUT 3, WIN_DEADLINE   323,962   under 1 min
-               4, H 1, BACKOFF 2, tRFC 6, read busy 2,
-               write CRC busy 3, retrain up to 4 clocks,
-               RETRAIN_LIMIT 2, two setting values
-Pipeline       CMD_DELAY 2, RL 2, WL 1, WCRCL 1, framing 1,  227,316   under 1 min
-               SETTLE 4, H 2, tRFC 12, ACK_LATENCY 2, two
-               setting values
+Handshake      ACK_LATENCY 2, RESP_TIMEOUT 3, WIN_DEADLINE   323,962   56 s
+               4, H 1, BACKOFF 2, tRFC 6, read held 2
+               clocks, write CRC held 3, retrain up to 4
+               clocks, RETRAIN_LIMIT 2, two setting values
+Pipeline       CMD_DELAY 2, RL 2, WL 1, WCRCL 1, GATE RL +   733,044   95 s
+               5, SETTLE 4, H 2, tRFC 15, ACK_LATENCY 2,
+               two setting values
 =============  ============================================  ========  ===========
 
 7.2 Checks
@@ -338,14 +374,15 @@ The checks of the two models are listed in the table below.
 =================================================  ===========  ===========
 Check                                              Handshake    Pipeline
 =================================================  ===========  ===========
-Live changes only on idle lanes                    yes          yes
+Live changes only outside the held clocks          yes          no
+No AFE code change in a clock that a burst holds   no           yes
 No burst at its pin within SETTLE of a change      no           yes
 No controller command before a pending AFE change  no           yes
 No acknowledge that a state does not expect        yes          yes
 No stray-acknowledge flag on a release tail        yes          no
 Rollback restores the code before the swap         yes          yes
 Deadline reached only with a controller            yes          no
-breaking H5
+breaking H5, with a gate of RL + 4 to RL + 6
 Controller command never inside a slice tRFC       yes          no
 Retrain engine moves no probe on a busy lane       yes          no
 Retrain request within its bound of the crossing   yes          no
@@ -362,8 +399,12 @@ eye-scan type (a retrain stands for it), MIN_INTERVAL, tREFI and the slice's
 periodic REF (one REF at any clock of a retrain stands for them), dead lanes,
 the monitor's windows (an alarm is a level set and cleared at any clock), and
 the tracker's dither steps (a shadow write at any clock stands for them). The
-handshake model has one engine burst per gap, and the pipeline model has no
-timeouts, retrain or escalation. A controller that breaks H5 issues no REF in
+handshake model has one engine burst per gap and held spans of fixed length,
+and the pipeline model has no timeouts, retrain or escalation. The pipeline
+model has one gate, RL + 5, the smallest at which a position taken with the
+PI code falls after the last sampled interval, and no TIMING or gate change.
+The gates RL + 4 and RL + 6 and the largest latencies are covered by the
+alignment unit tests of rules C12 and C13. A controller that breaks H5 issues no REF in
 either model. That case is covered by the ``update_refresh`` test, and its
 rule (section 4.2) opens no gap, so it adds no state that the models check.
 
@@ -407,11 +448,18 @@ C10  Section 4.3 rule   GAP_DEADLINE        Probe restored in the last gap
 C11  Section 4.3 rule   SETTLE_AT_AFE       RDTR issued in the clock after a
      2                                      probe write, AFE code changes under
                                             it
+C12  Pin busy to two    PIN_HOLD_END        Swap in clock *L* - 2 of a read,
+     clocks before the                      AFE code changes in its last
+     last held clock                        sampled interval
+C13  Position clock     POS_AFTER_PI        Swap after a read's pins are free,
+     *f* - 5                                the read framed with the new
+                                            position
 ===  =================  ==================  ===================================
 
 The tests are run once the update controller lands, C1 to C5 and C9 in the
-unit testbench of the update controller (``make -f dv/unit/upd/upd.mk test``)
-and the others at the top level. Their stimuli and expected results are
+unit testbench of the update controller (``make -f dv/unit/upd/upd.mk test``),
+C12 and C13 in that of the alignment unit (``make -f dv/unit/aln/aln.mk
+aln-test``) and the others at the top level. Their stimuli and expected results are
 listed in the table below.
 
 ===  ==================  ===========================================  ===========================================
@@ -447,6 +495,14 @@ C10  gap_last_restore    Tracker restoring probes as late as          Restore de
                          allowed, RD at the first clock after tRFC    least the rule 3 margin, invariant 1
 C11  probe_then_rdtr     Tracker issuing RDTR as soon as allowed      Every RDTR burst sampled at least SETTLE
                          after each probe write                       clocks after its AFE change
+C12  pin_busy,           Every burst kind alone and in trains at      ``aln_pin_busy`` high exactly to two clocks
+     swap_clock          CMD_DELAY 8, RL 16, WL 8 with gates 20, 21,  before the last held clock, swap clock *g* +
+                         22, 28 and 40, random latencies, and one     CMD_DELAY + (*L* - *c*) - 1 after a burst in
+                         burst in the grant clock *g* at eight        the grant clock, window within 32 clocks
+                         latency sets                                 where section 5.3 says so
+C13  pos_clock           A read at gates RL + 4 to RL + 6 with the    Read framed with the new position for a
+                         position changed from a wrong to the right   change in clock *f* - 5 or earlier and with
+                         value in clock *f* - 8 to *f* - 2            the old one for a change in *f* - 4 or later
 ===  ==================  ===========================================  ===========================================
 
 The other tests of the unit testbench are listed in the table below. Every
@@ -481,4 +537,8 @@ broken_ack                 Acknowledge dropped inside a window (ends it like the
                            deadline, no swap) and a tail longer than ACK_LATENCY
                            (``upd_evt`` bit 2)
 reset_mid                  Reset inside a request, restore and a window after it
+zero_fields                RESP_TIMEOUT 0 with no acknowledge (request high one
+                           clock, timeout flagged, a grant in that clock taken),
+                           WIN_DEADLINE 0 and ACK_LATENCY 0 with reads in every
+                           clock (deadlines) and with none (swap)
 =========================  ==========================================================
