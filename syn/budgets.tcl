@@ -33,6 +33,7 @@ set budget_arrival {
   seq_iss_*         0.52
   *_cmd_ready       0.52
   aln_busy          0.36
+  aln_pin_busy      0.36
   aln_rx_valid      0.25
   mon_retrain_req   0.45
   mon_all_clear     0.25
