@@ -53,7 +53,10 @@ module pk_dft_chk (
     input logic         post,
     input logic         drop,
     input logic         verify_go,
-    input logic         verify_on
+    input logic         verify_on,
+    input logic         set_plus,
+    input logic         decide,
+    input logic         emergency
 );
 
 `include "pk_defs.vh"
@@ -217,6 +220,28 @@ module pk_dft_chk (
   // takes it away
   a_no_overrun: assert property (own |-> seq_gap_left >= 16'd2 || dft_gap_done);
 
+  // A pair starts only when it fits the gap, so the gap is never abandoned
+  // from its first probe write up to the clock after its decide strobe,
+  // when the lanes decide the lower threshold
+  logic pair_open;
+  logic decided;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_open <= 1'b0;
+      decided   <= 1'b0;
+    end else begin
+      decided <= decide;
+      if (quit || !seq_gap_active || dft_gap_done || decided) begin
+        pair_open <= 1'b0;
+      end else if (set_plus) begin
+        pair_open <= 1'b1;
+      end
+    end
+  end
+
+  a_pair_fits: assert property (set_plus || pair_open |-> !emergency);
+
   // --------------------------------------------------------------------------
   // Retrain
   // --------------------------------------------------------------------------
@@ -333,7 +358,10 @@ bind pk_dft pk_dft_chk u_pk_dft_chk (
     .post           (post),
     .drop           (drop),
     .verify_go      (verify_go),
-    .verify_on      (verify_on)
+    .verify_on      (verify_on),
+    .set_plus       (set_plus),
+    .decide         (decide),
+    .emergency      (u_ctl.u_gap.emergency)
 );
 
 // ============================================================================
@@ -359,6 +387,12 @@ module pk_dft_lane_chk (
     input logic [ 2:0] lo_mode,
     input logic        lo_by_ref,
     input logic [ 1:0] lo_vote,
+    input logic        ref_load,
+    input logic        seek_load,
+    input logic        first_side,
+    input logic [ 8:0] d_both,
+    input logic [ 1:0] d_par,
+    input logic [ 3:0] seek,
     input logic [ 1:0] hi_step,
     input logic [ 1:0] lo_step,
     input logic        vote_up,
@@ -413,6 +447,18 @@ module pk_dft_lane_chk (
       (lo_mode == PK_DFT_MODE_EDGE_LO || lo_mode == PK_DFT_MODE_EDGE_HI) && !lo_by_ref
       |-> lo_vote == 2'b00);
 
+  // A reference taken from a one-sided sum exceeds twice the dead band, so
+  // a later sum can vote away from the rail against it. A smaller first sum
+  // drops the reference of its parameter and starts or continues the seek.
+  a_side_ref: assert property (ref_load && first_side |-> d_both > 9'd2);
+
+  a_seek_small: assert property (seek_load |-> first_side && d_both <= 9'd2);
+
+  a_seek_set: assert property (
+      seek_load && !relearn |=> seek[$past(d_par)] && !ref_ok[$past(d_par)]);
+
+  a_seek_ref: assert property ((seek & ref_ok) == 4'd0);
+
   // A step only in the direction of the vote that reached the level
   a_step_vote_up: assert property (hi_step[1] |-> $past(vote_up));
 
@@ -447,6 +493,12 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .lo_mode     (lo_mode_q),
     .lo_by_ref   (lo_by_ref_q),
     .lo_vote     (lo_vote),
+    .ref_load    (ref_load),
+    .seek_load   (seek_load),
+    .first_side  (first_side),
+    .d_both      (d_both),
+    .d_par       (d_par),
+    .seek        (seek_q),
     .hi_step     (hi_step_q[5:4]),
     .lo_step     (lo_step_q[5:4]),
     .vote_up     (vote_up_q),
