@@ -49,7 +49,7 @@ set budget_arrival {
   upd_window_active 0.25
   dft_cmd_valid     0.25
   dft_prb_*         0.30
-  dft_*_evt         0.28
+  dft_*_evt         0.32
   tim_prb_thu       0.40
   tim_prb_thl       0.40
   reg_ov_*          0.60
