@@ -158,12 +158,18 @@ module pk_dft_point #(
   // where the sweep stopped, and half the cut width would leave the points
   // inside the eye. With one edge cut, D therefore reaches D_MARGIN past the
   // other edge from the live value, and never less than half the width.
+  // Once such a parameter holds a reference, D is the distance at which
+  // the reference was summed. The live value can move to the cut side of
+  // the cut width's middle, and half that width would then bring the pair
+  // inside the eye, where both sums are zero and never vote.
   wire [SW-1:0] half_lo_s1 = {width_s1[SW-1], width_s1[SW-1:1]};
   wire [SW-1:0] room_hi_s1 = {1'b0, max_s1} - {1'b0, value_s1};
   wire          far_s1 = cut_s1 && !span_s1[SW-1] && (span_s1[VW-1:0] > half_lo_s1[VW-1:0]);
   wire [DW-1:0] margin_d = {{(DW - 8) {1'b0}}, cfg_trk_margin};
   wire [DW-1:0] dist_half_s1 = {{(DW - VW) {1'b0}}, half_lo_s1[VW-1:0]} + margin_d;
   wire [DW-1:0] dist_far_s1 = {{(DW - VW) {1'b0}}, span_s1[VW-1:0]} + margin_d;
+  wire [DW-1:0] dist_ref_s1 = {{(DW - VW) {1'b0}}, ref_dist};
+  wire          keep_s1 = cut_s1 && ref_ok;
 
   reg           bad_s2;
   reg           has_s2;
@@ -185,7 +191,7 @@ module pk_dft_point #(
       has_s2     <= has_s1;
       room_hi_s2 <= room_hi_s1[SW-1] ? {VW{1'b0}} : room_hi_s1[VW-1:0];
       centre_s2  <= low_s1 + half_lo_s1[VW-1:0];
-      dist_s2    <= far_s1 ? dist_far_s1 : dist_half_s1;
+      dist_s2    <= keep_s1 ? dist_ref_s1 : far_s1 ? dist_far_s1 : dist_half_s1;
       narrow_s2  <= half_lo_s1 == {SW{1'b0}};
     end
   end

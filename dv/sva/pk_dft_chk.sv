@@ -621,7 +621,13 @@ module pk_dft_point_chk #(
   // reaches D_MARGIN past the other edge from the live value, or half the
   // width past the live value where that is further.
   a_dist_rule: assert property (
-    steady && has_sel && high >= low |-> int'(dist_s2) == reach);
+    steady && has_sel && high >= low && !(cut_hi != cut_lo && ref_ok)
+    |-> int'(dist_s2) == reach);
+
+  // With one edge cut and a reference held, D is the reference's distance
+  a_dist_ref: assert property (
+    steady && has_sel && high >= low && cut_hi != cut_lo && ref_ok
+    |-> dist_s2 == {{(DW - VW) {1'b0}}, ref_dist});
 
   // A one-sided sum that becomes the reference is taken at least D_MARGIN
   // outside the uncut edge, in the error slope
