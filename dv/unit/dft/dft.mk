@@ -45,6 +45,7 @@ dft-model-cut: $(DFT_BIN)
 
 # The same eyes drifting from the DAC ends toward mid-range, judged as
 # dft-model-cut. DFT_ARGS=release=16 takes any first one-sided sum as the
-# reference, as release 1.0 did.
+# reference, as release 1.0 did, and DFT_ARGS=release=32 sizes D of a
+# parameter with a cut edge from its edges while it holds a reference.
 dft-model-cut-inward: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=150000 noise=1.66 cut=1 inward=1 $(DFT_ARGS)

@@ -136,7 +136,7 @@ struct Config {
   int     floor   = 2;   // D_FLOOR: closer to a range end the lane holds
   int     rail    = 0;   // thresholds start near the DAC ends and drift toward them
   int     episodes = 0;  // TRACK changed in episodes, as track_config_change does
-  int     release = 0;   // range-end rules of release 1.0, a mask of the five below
+  int     release = 0;   // earlier range-end rules, a mask of the six below
   int     trace   = -1;  // lane whose threshold decisions are printed
   int     ends    = 0;   // judge only the thresholds within D of a range end
   int     cut     = 0;   // thresholds restored at eyes cut by the DAC ends
@@ -148,12 +148,15 @@ struct Config {
 // without one voted at its trained edge against PASS_TOL, a clear ENABLE or
 // a D_MARGIN change cleared the references, D was half the trained width
 // plus D_MARGIN even where an edge lay on its range end, and a first
-// one-sided sum became the reference whatever its size
+// one-sided sum became the reference whatever its size. kCutKeep alone
+// sizes D of a parameter with a cut edge from its edges even while it holds
+// a reference, as the lanes did before they kept the reference's distance.
 constexpr int kAllPairs = 1;
 constexpr int kEdgeVote = 2;
 constexpr int kClear    = 4;
 constexpr int kCutHalf  = 8;
 constexpr int kAnyFirst = 16;
+constexpr int kCutKeep  = 32;
 
 struct Lane {
   double centre[4];   // analytic centre, codes
@@ -337,13 +340,17 @@ int Model::vote_one_sided(Lane& l, int par, int d, int side) {
 
 // Probe distance D. An edge on its range end is where the sweep stopped, so
 // with one edge cut D reaches D_MARGIN past the other edge from the live
-// value, and never less than half the width.
+// value, and never less than half the width. Once that parameter holds a
+// reference, D is the distance the reference was summed at.
 int Model::reach(const Lane& l, int par) const {
   int  half   = (l.hi[par] - l.lo[par]) / 2;
   bool cut_hi = l.hi[par] == kMax[par];
   bool cut_lo = l.lo[par] == 0;
   int  span   = cut_hi ? l.live[par] - l.lo[par] : l.hi[par] - l.live[par];
-  if (!(c_.release & kCutHalf) && cut_hi != cut_lo && span > half) return span + margin_;
+  if (!(c_.release & kCutHalf) && cut_hi != cut_lo) {
+    if (l.ref_ok[par] && !(c_.release & kCutKeep)) return l.ref_d[par];
+    if (span > half) return span + margin_;
+  }
   return half + margin_;
 }
 
