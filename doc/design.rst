@@ -363,9 +363,12 @@ lies on its range end, D is the distance from the live value to the other
 edge plus D_MARGIN, if that is more than half the width plus D_MARGIN. The
 one-sided points that form the first reference then lie D_MARGIN outside
 the uncut edge, in the error slope, where half the cut width would put them
-inside the eye with a sum of zero. The rule is applied in the point unit, so
-every parameter takes it. D follows the live value there, but a one-sided
-reference keeps the D at which it was summed, as described below.
+inside the eye with a sum of zero. Once that parameter holds a reference, D
+is the distance at which the reference was summed, for pairs and one-sided
+points alike. A setting that follows its eye away from the range end passes
+the middle of the cut width, and half that width would then place a pair
+inside the eye, where both sums are zero and no vote is cast. The rule is
+applied in the point unit, so every parameter takes it.
 
 A side closer to its range end than D is not probed, because a symmetric clip
 would put both points inside the eye and vote nothing. Both probe points then

@@ -639,7 +639,9 @@ HYSTERESIS  The votes are kept and counted toward the new level, a count
 D_MARGIN    The probe distance D is sized anew. D is half the width between
             the parameter's edges (section 9.6) plus D_MARGIN. Where exactly
             one edge lies on the end of its range, D is the distance from the
-            live setting to the other edge plus D_MARGIN, if that is larger.
+            live setting to the other edge plus D_MARGIN, if that is larger,
+            and once the parameter holds a reference, D is the distance at
+            which that reference was summed, whatever D_MARGIN.
             A reference that one-sided probes are compared with keeps the D
             it was summed at, and their points stay at that D until a pair
             at the new D that casts no vote replaces it. No reference is
