@@ -683,7 +683,10 @@ address is already stable in the setup phase. A write decodes the address
 registered in the setup phase. A read registers the global word in the setup
 phase. For a per-lane register it registers every field of the addressed
 lane, selected by the lane bits of the address alone, together with a one-hot
-flag for the register offset, and picks the field in the access phase. A flag
+flag for the register offset, and picks the field in the access phase. The
+lane fields are registered in every clock with no enable, which keeps the APB
+inputs off their 293 flops, and the access phase reads the value of its
+setup clock. A flag
 registered from the setup phase of a read also gates ``prdata``, so only the
 eye-scan RAM data reaches ``prdata`` from an input in the same clock, and
 ``prdata`` is zero outside the access phase of a read. Every register returns

@@ -312,7 +312,10 @@ module pk_reg_read #(
     end
   end
 
-  // Setup-phase capture. Only the bits that hold a field are flops.
+  // Lane word capture. Only the bits that hold a field are flops. They load
+  // in every clock, with no enable, because the access phase always follows
+  // its setup phase in the next clock and the enable's fan-out from the APB
+  // inputs was the slice's worst path.
   wire [LANE_W-1:0] ln_words_q;
 
   generate
@@ -323,7 +326,7 @@ module pk_reg_read #(
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             bit_q <= 1'b0;
-          end else if (setup_ph) begin
+          end else begin
             bit_q <= ln_words[gb];
           end
         end
