@@ -313,9 +313,9 @@ module pk_reg_read #(
   end
 
   // Lane word capture. Only the bits that hold a field are flops. They load
-  // in every clock, with no enable, because the access phase always follows
-  // its setup phase in the next clock and the enable's fan-out from the APB
-  // inputs was the slice's worst path.
+  // in every clock with no enable, which keeps the APB inputs off their
+  // enables. The access phase always follows its setup phase in the next
+  // clock, so it reads the word of its setup clock.
   wire [LANE_W-1:0] ln_words_q;
 
   generate
