@@ -91,11 +91,14 @@ coverage-top:
 	  DV_TIMEOUT=$(COV_TIMEOUT) -j $(COV_JOBS) run || true
 
 coverage-units:
-	@rm -rf $(COV_BUILD)/aln/results $(COV_BUILD)/aln/logs $(COV_BUILD)/upd/results \
+	@rm -rf $(COV_BUILD)/aln/results $(COV_BUILD)/aln/logs $(COV_BUILD)/tim/results \
+	  $(COV_BUILD)/tim/logs $(COV_BUILD)/upd/results \
 	  $(COV_BUILD)/upd/data $(COV_BUILD)/cod/results $(COV_BUILD)/cod/data
 	@mkdir -p $(COV_BUILD)/upd/data $(COV_BUILD)/cod/data
 	@$(MAKE) -f dv/unit/aln/aln.mk --no-print-directory ALN_BUILD=$(COV_BUILD)/aln \
 	  ALN_JOBS=$(COV_JOBS) ALN_CFLAGS=-O1 ALN_VFLAGS="$(COV_FLAGS)" aln-test || true
+	@$(MAKE) -f dv/unit/tim/tim.mk --no-print-directory TIM_BUILD=$(COV_BUILD)/tim \
+	  TIM_JOBS=$(COV_JOBS) TIM_CFLAGS=-O1 TIM_VFLAGS="$(COV_FLAGS)" tim-test || true
 	@PK_COVERAGE_DIR=$(abspath $(COV_BUILD))/upd/data \
 	  $(MAKE) -f dv/unit/upd/upd.mk --no-print-directory UPD_BUILD=$(COV_BUILD)/upd \
 	  UPD_JOBS=$(COV_JOBS) UPD_CFLAGS=-O1 UPD_VERILATE="verilator $(COV_FLAGS) $(call COV_SAVE,pk_upd)" \
