@@ -427,7 +427,8 @@ module pk_dft_lane_chk (
 
   // A retrain or a clear ENABLE leaves no step pending for the next gap,
   // and clears the votes and baselines. Only a retrain clears the
-  // references.
+  // references, and it also ends a seek, so the first one-sided sum after it
+  // is taken at D.
   a_forget_pend: assert property (forget && gap_clear |-> pend == 4'd0);
 
   a_forget_clear: assert property (
@@ -435,6 +436,8 @@ module pk_dft_lane_chk (
   );
 
   a_relearn_clear: assert property (relearn |=> ref_ok == 4'd0);
+
+  a_relearn_seek: assert property (relearn |=> seek == 4'd0);
 
   // No reference is taken from a gap that may mix two values of D
   a_ref_hold: assert property (ref_hold && !relearn |=> $stable(ref_ok) && $stable(refs));
