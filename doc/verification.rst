@@ -15,7 +15,7 @@ in checkers bound to the top level and to the units. The tests and the
 requirement or review finding each one covers are listed in the test plan.
 
 The hardest units also have testbenches of their own: the lane codec, the
-alignment unit and the update controller. The update protocol is model-checked
+alignment unit, the update controller and the timing lane. The update protocol is model-checked
 in Murphi, as the Pathankot-PHY Update Protocol describes.
 
 2 Channel and DRAM Models
@@ -1468,6 +1468,58 @@ The quiet count and its wait were therefore placed in a module of their own
 under 100 s. Rows m33, m35 and m36 followed their lines into it. The same
 proof of m35 finds the outputs parting, as its fault requires.
 
+Rows m41 to m50 were drawn with ``draw.sh 10`` and the line ranges of the
+pin busy, position clock, seek, gap budget, crossing centre and offset
+changes. Their results are listed in the table below, each from one run of
+``apply.sh`` or ``prove.sh`` on a loaded machine. The 16 earlier rows on the
+changed files that are not waived (m02, m09, m12, m14, m17, m22, m23, m24,
+m27, m28, m29, m31, m32, m37, m38 and m39) were run again against their
+named test or proof, and each was killed or proved again.
+
+=====  ==============================  ====================================  ========
+Row    Fault                           Verdict                               Time
+=====  ==============================  ====================================  ========
+m41    ``pair_prev`` not reset         proved equivalent                     55 s
+m42    ``next_base_q`` not reset       proved equivalent                     314 s
+m43    Longest crossing run never      killed by ``unit/tim:centre``         5 s
+       kept
+m44    Read sweep start loaded in the  killed by ``rollback_read_phase.1``   98 s
+       other steps only                (lanes fail training)
+m45    ``prev_err`` not reset          no verdict, proof in ``pk_tim``       3,774 s
+                                       undecided after 3,600 s
+m46    Write CRC position hold one     killed by ``unit/aln:pin_busy``       57 s
+       frame early                     (exact pin busy check)
+m47    A shorter crossing run leaves   killed by ``unit/tim:centre``         5 s
+       the kept run open
+m48    A retrain starts a seek on      killed by ``escalation.1``            52 s
+       every parameter                 (``a_relearn_seek``)
+m49    ``pair_prev`` cleared to ones   proved equivalent                     57 s
+m50    Crossing run restarts one       killed by ``unit/tim:centre``         5 s
+       point late
+=====  ==============================  ====================================  ========
+
+The pair registers of m41 and m49 and the seek base of m42 are read only
+after a load in the clock that also raises the strobe that reads them, so
+their reset and clear values are never used. The count before a sweep
+(m45) is used only when a point ends without the lane clear before it. That
+never happens in ``pk_tim``, because every sweep passes its initial state,
+which clears the lanes, so the row is argued equivalent there and named
+``proof:pk_tim``. In the lane alone the outputs part. The proof in
+``pk_tim`` was still at frame 24 of PDR when its 3,600 s ran out, so the row
+has no verdict and fails ``make mutants``.
+
+Rows m43, m47 and m50 change which crossing run is kept or where it starts.
+They survive ``train_accuracy.1``, and ``train_noise.24`` at 2.8 LSB passes
+on their models, because the middle of the error-free run, which m43 always
+falls back to, stays within the accuracy target on these channels. The
+timing lane testbench (``dv/unit/tim``) was added for them. It drives 600
+sweeps of point counts into ``pk_tim_lane`` and compares the runs, the
+trained phase and the edges with a model written from the design
+description and from the EDGE registers of the interface specification.
+Row m48 survives ``escalation.1``, which retrains, because a stale seek
+distance moves the probes only of a lane at its range end, so
+``a_relearn_seek`` was added to the tracker lane checker for it.
+
 A mutated model is compiled at -O0, because the build of a row costs more
 than the short tests that now kill most rows. Before the rows start, the
 unchanged RTL is built once with the rows' flags (``apply.sh --base``), and
@@ -1490,8 +1542,8 @@ Variable                Default                     Use
 ======================  ==========================  ================================
 MUTANT_JOBS             4                           Rows run at the same time
                                                     (CI sets it from the cores)
-MUTANT_FIRST            m19 m14 m28 m30 m27 m02     Rows started ahead of the table
-                        m20 m22 m12 m31             order
+MUTANT_FIRST            m45 m19 m14 m42 m28 m30     Rows started ahead of the table
+                        m27 m02 m20 m22 m12 m31     order
 MUTANT_TIMEOUT          1800                        Seconds before a row's run is
                                                     stopped without a verdict
 MUTANT_PROOF_TIMEOUT    3600                        Seconds before the proof of
