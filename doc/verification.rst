@@ -1485,8 +1485,8 @@ m43    Longest crossing run never      killed by ``unit/tim:centre``         5 s
        kept
 m44    Read sweep start loaded in the  killed by ``rollback_read_phase.1``   98 s
        other steps only                (lanes fail training)
-m45    ``prev_err`` not reset          no verdict, proof in ``pk_tim``       3,774 s
-                                       undecided after 3,600 s
+m45    ``prev_err`` not reset          killed by ``unit/tim:centre``         5 s
+                                       (sweep from reset without a clear)
 m46    Write CRC position hold one     killed by ``unit/aln:pin_busy``       57 s
        frame early                     (exact pin busy check)
 m47    A shorter crossing run leaves   killed by ``unit/tim:centre``         5 s
@@ -1501,12 +1501,10 @@ m50    Crossing run restarts one       killed by ``unit/tim:centre``         5 s
 The pair registers of m41 and m49 and the seek base of m42 are read only
 after a load in the clock that also raises the strobe that reads them, so
 their reset and clear values are never used. The count before a sweep
-(m45) is used only when a point ends without the lane clear before it. That
-never happens in ``pk_tim``, because every sweep passes its initial state,
-which clears the lanes, so the row is argued equivalent there and named
-``proof:pk_tim``. In the lane alone the outputs part. The proof in
-``pk_tim`` was still at frame 24 of PDR when its 3,600 s ran out, so the row
-has no verdict and fails ``make mutants``.
+(m45) is used only when a point ends without the lane clear before it,
+which ``pk_tim`` never does. The timing lane bench checks that a lane fresh
+from reset stands as after a clear, with a sweep fed after a reset and no
+clear, which kills the row.
 
 Rows m43, m47 and m50 change which crossing run is kept or where it starts.
 They survive ``train_accuracy.1``, and ``train_noise.24`` at 2.8 LSB passes
@@ -1542,7 +1540,7 @@ Variable                Default                     Use
 ======================  ==========================  ================================
 MUTANT_JOBS             4                           Rows run at the same time
                                                     (CI sets it from the cores)
-MUTANT_FIRST            m45 m19 m14 m42 m28 m30     Rows started ahead of the table
+MUTANT_FIRST            m19 m14 m42 m28 m30         Rows started ahead of the table
                         m27 m02 m20 m22 m12 m31     order
 MUTANT_TIMEOUT          1800                        Seconds before a row's run is
                                                     stopped without a verdict

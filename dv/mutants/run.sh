@@ -23,7 +23,7 @@ jobs=${MUTANT_JOBS:-4}
 waived_mode=${MUTANT_WAIVED:-skip}
 # The rows with the longest proof or run start first, so that the last rows
 # to start are short and no slot is left idle at the end.
-first=${MUTANT_FIRST:-m45 m19 m14 m42 m28 m30 m27 m02 m20 m22 m12 m31}
+first=${MUTANT_FIRST:-m19 m14 m42 m28 m30 m27 m02 m20 m22 m12 m31}
 
 case $waived_mode in
   skip | run) ;;

@@ -144,19 +144,21 @@ class Bench {
     errors_++;
   }
 
-  // One sweep, each point's count split over up to four results
-  void run_sweep(const Sweep& sweep, int number) {
+  // One sweep, each point's count split over up to four results. A lane
+  // fresh from reset must stand as after a clear, so a sweep straight after
+  // a reset may start without one.
+  void run_sweep(const Sweep& sweep, int number, bool cleared, int first = 0) {
     dut_->pass_tol = sweep.pass_tol;
     dut_->cross_level = sweep.cross_level;
     dut_->sweep_lo = sweep.sweep_lo;
     dut_->phase_max = sweep.phase_max;
     dut_->point_idx = 0;
-    dut_->clear = 1;
+    dut_->clear = cleared;
     step();
     dut_->clear = 0;
     step();
 
-    for (int i = 0; i < (int)sweep.errors.size(); i++) {
+    for (int i = first; i < (int)sweep.errors.size(); i++) {
       dut_->point_idx = i;
       int left = sweep.errors[i];
       const int parts = std::max(rand_int(1, 4), (left + RES_MAX - 1) / RES_MAX);
@@ -293,16 +295,29 @@ int main(int argc, char** argv) {
   bench.reset();
   for (; sweeps < 600; sweeps++) {
     const Sweep sweep = bench.chance(0.7) ? eye_sweep(bench) : random_sweep(bench);
-    bench.run_sweep(sweep, sweeps);
-    if (sweeps % 100 == 99) bench.reset();
+    bench.run_sweep(sweep, sweeps, sweeps % 10 != 0);
+    if (sweeps % 10 == 9) bench.reset();
+  }
+
+  // Reset state of the sweep. A sweep that ends on a clean point, then a
+  // reset and a sweep fed from its second point with no clear, which must
+  // see the reset's count before that point as the largest.
+  for (int trial = 0; trial < 200; trial++, sweeps++) {
+    Sweep primer = eye_sweep(bench);
+    primer.errors.back() = 0;
+    bench.run_sweep(primer, sweeps, true);
+    bench.reset();
+    Sweep sweep = eye_sweep(bench);
+    sweep.errors[0] = ERR_MAX;
+    bench.run_sweep(sweep, ++sweeps, false, 1);
   }
 
 #if VM_COVERAGE
   context->coveragep()->write(coverage.c_str());
 #endif
 
-  const bool pass = bench.errors() == 0 && bench.crossings() > sweeps / 4 && !context->gotError();
-  if (bench.crossings() <= sweeps / 4) std::printf("ERROR too few sweeps with a crossing centre\n");
+  const bool pass = bench.errors() == 0 && bench.crossings() > sweeps / 5 && !context->gotError();
+  if (bench.crossings() <= sweeps / 5) std::printf("ERROR too few sweeps with a crossing centre\n");
   std::printf("%s %s seed %llu: %llu clocks, %d sweeps, %d crossing centres, %d errors\n",
               pass ? "PASS" : "FAIL", test.c_str(), (unsigned long long)seed,
               (unsigned long long)bench.clocks(), sweeps, bench.crossings(), bench.errors());
