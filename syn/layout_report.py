@@ -2,10 +2,14 @@
 # ============================================================================
 # layout_report.py : layout table of every unit for the README
 # ============================================================================
+import argparse
 import hashlib
 import json
+import os
 import re
+import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
@@ -14,6 +18,7 @@ CORNER_LINE = re.compile(r"^corner (\S+) delay (max|min)$")
 SLACK_LINE = re.compile(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)")
 VERDICTS = {0: "equal", 1: "different", 2: "no answer"}
 TREE = Path(__file__).resolve().parent.parent / "rtl"
+PORT_DELAYS_SCRIPT = Path(__file__).resolve().parent / "port_delays.tcl"
 
 
 class Missing(Exception):
@@ -76,10 +81,10 @@ DELAY_LINE = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\b.*\[get_ports
 CLOCK_LINE = re.compile(r"^create_clock\s.*\[get_ports \{([^}]*)\}\]")
 
 
-def netlist_ports(path, unit):
+def port_declarations(path, unit):
     if not path.exists():
         raise Missing(f"no netlist {path}")
-    ports = {}
+    declarations = []
     inside = False
     for line in path.read_text().splitlines():
         if line.startswith(f"module {unit}"):
@@ -88,15 +93,21 @@ def netlist_ports(path, unit):
             break
         match = PORT_LINE.match(line) if inside else None
         if match:
-            direction, high, low, name = match.groups()
-            if high is None:
-                ports[name] = direction
-            else:
-                first, last = sorted((int(high), int(low)))
-                for bit in range(first, last + 1):
-                    ports[f"{name}[{bit}]"] = direction
-    if not ports:
+            declarations.append(match.groups())
+    if not declarations:
         raise Missing(f"no ports of {unit} in {path}")
+    return declarations
+
+
+def netlist_ports(path, unit):
+    ports = {}
+    for direction, high, low, name in port_declarations(path, unit):
+        if high is None:
+            ports[name] = direction
+        else:
+            first, last = sorted((int(high), int(low)))
+            for bit in range(first, last + 1):
+                ports[f"{name}[{bit}]"] = direction
     return ports
 
 
@@ -123,6 +134,89 @@ def port_budgets(netlist, constraints, unit):
         if name not in clocks and delays.get((direction, name)) != {"min", "max"}
     ]
     return len(ports) - len(clocks), lacking
+
+
+# ----------------------------------------------------------------------------
+# Port delays against the constraints of the tree
+# ----------------------------------------------------------------------------
+# The constraints are read again for a netlist of the unit's ports alone,
+# and every port delay must equal the one that the router wrote with the
+# routed netlist. A layout made under an older budget then fails the report.
+FULL_DELAY_LINE = re.compile(
+    r"^set_(input|output)_delay\s+(-?[0-9.]+)\s+-clock \[get_clocks \{([^}]*)\}\]"
+    r"((?:\s+-(?:rise|fall|min|max))+)(?:\s+-add_delay)?\s+\[get_ports \{([^}]*)\}\]\s*$"
+)
+
+
+def delay_table(path):
+    if not path.exists():
+        raise Missing(f"no constraints {path}")
+    table = {}
+    for line in path.read_text().splitlines():
+        if not re.match(r"^set_(input|output)_delay\b", line):
+            continue
+        match = FULL_DELAY_LINE.match(line)
+        if not match:
+            raise Missing(f"unparsed port delay in {path}: {line}")
+        direction, value, clock, flags, names = match.groups()
+        for name in names.split():
+            table[(direction, " ".join(flags.split()), name)] = (float(value), clock)
+    if not table:
+        raise Missing(f"no port delays in {path}")
+    return table
+
+
+def expected_delays(netlist, unit, options):
+    declarations = port_declarations(netlist, unit)
+    lines = [f"module {unit} ({', '.join(name for _, _, _, name in declarations)});"]
+    for direction, high, low, name in declarations:
+        width = "" if high is None else f"[{high}:{low}] "
+        lines.append(f"  {direction} {width}{name};")
+    lines.append("endmodule")
+    with tempfile.TemporaryDirectory() as folder:
+        stub = Path(folder) / "ports.v"
+        written = Path(folder) / "delays.sdc"
+        stub.write_text("\n".join(lines) + "\n")
+        environment = dict(
+            os.environ,
+            PK_LAYOUT_TOP=unit,
+            PK_SYN_DIR=str(options.constraints.resolve().parent),
+            PK_LIBERTY=str(options.liberty),
+            PK_PORTS_NETLIST=str(stub),
+            PK_CONSTRAINTS=str(options.constraints),
+            PK_PORT_DELAYS=str(written),
+        )
+        try:
+            run = subprocess.run(
+                ["sta", "-no_init", "-exit", str(PORT_DELAYS_SCRIPT)],
+                env=environment, capture_output=True, text=True, timeout=120,
+            )
+        except (OSError, subprocess.TimeoutExpired) as error:
+            raise Missing(f"port delays of the constraints not read: {error}") from error
+        if run.returncode != 0 or not written.exists():
+            tail = (run.stdout + run.stderr).strip().splitlines()[-1:] or ["no output"]
+            raise Missing(f"port delays of the constraints not read (exit {run.returncode}): {tail[0]}")
+        return delay_table(written)
+
+
+# Both sides are written to a tenth of a femtosecond, and the two programs
+# round the same value apart in the last place.
+def same_delay(first, second):
+    if first is None or second is None:
+        return first is second
+    return first[1] == second[1] and abs(first[0] - second[0]) < 0.01
+
+
+def delay_state(netlist, routed, unit, options):
+    expected = expected_delays(netlist, unit, options)
+    laid = delay_table(routed)
+    changed = sorted(key for key in expected.keys() | laid.keys()
+                     if not same_delay(expected.get(key), laid.get(key)))
+    if changed:
+        direction, _, name = changed[0]
+        return (f"{len(changed)} port delays differ from the constraints, such as the {direction}"
+                f" {name} ({laid.get(changed[0])} in the layout, {expected.get(changed[0])} now)")
+    return None
 
 
 # ----------------------------------------------------------------------------
@@ -212,7 +306,7 @@ def source_state(build, unit):
 # ----------------------------------------------------------------------------
 # A figure that cannot be read shows as "missing" in its cell, and the
 # reason is listed with the faults.
-def unit_row(build, unit):
+def unit_row(build, unit, options):
     base = build / unit / "flow"
     logs = base / "logs" / "asap7" / unit / "base"
     reports = base / "reports" / "asap7" / unit / "base"
@@ -239,6 +333,7 @@ def unit_row(build, unit):
     sources = read(source_state, build, unit)
     results = base / "results" / "asap7" / unit / "base"
     budgets = read(port_budgets, results / "6_final.v", results / "6_final.sdc", unit)
+    delays = read(delay_state, results / "6_final.v", results / "6_final.sdc", unit, options)
 
     for (corner, delay), slack in sorted(slacks.items()):
         if slack < 0.0:
@@ -251,6 +346,8 @@ def unit_row(build, unit):
     if budgets is not None and budgets[1]:
         faults.append(f"{len(budgets[1])} ports without a minimum and a maximum delay,"
                       f" such as {budgets[1][0]}")
+    if delays is not None:
+        faults.append(delays)
     if verdict not in (None, "equal"):
         faults.append(f"routed netlist equivalence: {verdict}")
     if sources is not None and sources[1]:
@@ -325,20 +422,19 @@ def replace_table(path, table):
 
 
 def main():
-    arguments = sys.argv[1:]
-    document = None
-    if len(arguments) >= 2 and arguments[0] == "--update":
-        document = Path(arguments[1])
-        arguments = arguments[2:]
-    if len(arguments) < 2:
-        print("usage: layout_report.py [--update FILE.rst] BUILD_DIR UNIT...", file=sys.stderr)
-        return 2
-    build = Path(arguments[0])
+    parser = argparse.ArgumentParser(description="Layout table of every unit")
+    parser.add_argument("--update", type=Path, metavar="FILE.rst")
+    parser.add_argument("--constraints", type=Path, required=True)
+    parser.add_argument("--liberty", type=Path, required=True)
+    parser.add_argument("build", type=Path)
+    parser.add_argument("units", nargs="+")
+    options = parser.parse_args()
+
     rows = []
     notes = []
     problems = []
-    for unit in arguments[1:]:
-        row, note, faults = unit_row(build, unit)
+    for unit in options.units:
+        row, note, faults = unit_row(options.build, unit, options)
         rows.append(row)
         notes.append(note)
         problems += [f"{unit}: {fault}" for fault in faults]
@@ -347,8 +443,8 @@ def main():
     print(table)
     print()
     print("\n".join(notes))
-    if document is not None and not replace_table(document, table):
-        problems.append(f"no layout table in {document}")
+    if options.update is not None and not replace_table(options.update, table):
+        problems.append(f"no layout table in {options.update}")
     for problem in problems:
         print(problem, file=sys.stderr)
     return 1 if problems else 0

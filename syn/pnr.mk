@@ -25,13 +25,17 @@ pnr: $(PNR_TARGETS)
 
 pnr-equiv: $(EQUIV_TARGETS)
 
-# The table of every unit, which fails on a missing report or a failed
-# figure. pnr-readme also writes it into the README's layout table.
-pnr-report:
-	@python3 syn/layout_report.py $(PNR_BUILD) $(PNR_UNITS)
+# The table of every unit, which fails on a missing report, a failed figure
+# or a port delay that the constraints no longer give. The buffer library
+# holds the driving cell that the constraints name. pnr-readme also writes
+# the table into the README.
+REPORT_ARGS = --constraints $(SDC) --liberty $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
 
-pnr-readme:
-	@python3 syn/layout_report.py --update README.rst $(PNR_BUILD) $(PNR_UNITS)
+pnr-report: libraries
+	@python3 syn/layout_report.py $(REPORT_ARGS) $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-readme: libraries
+	@python3 syn/layout_report.py $(REPORT_ARGS) --update README.rst $(PNR_BUILD) $(PNR_UNITS)
 
 # ----------------------------------------------------------------------------
 # Whole sign-off
