@@ -47,6 +47,7 @@ struct EndSetting {
   int64_t flag_seen = -1;   // first sample with its LANE_LIMIT bit
   int64_t reached   = -1;   // first sample with live at the end
   int     live      = 0;
+  int     restored  = -1;   // restore value, the centre when negative
 
   int end() const { return high ? kTopCode[kind] : 0; }
 };
@@ -112,10 +113,10 @@ std::vector<EndSetting> threshold_ends(Bench& b) {
   return ends;
 }
 
-// Skews that put lane 5's read eye and lane 11's write eye kPhaseStart steps
+// Skews that put lane 5's read eye and lane 11's write eye `inside` steps
 // from an end of their range, and every other read eye at least one UI
 // from it
-std::vector<EndSetting> phase_ends(Bench& b, bool high, int gate) {
+std::vector<EndSetting> phase_ends(Bench& b, bool high, int gate, double inside = kPhaseStart) {
   Channel&  ch         = channel(b);
   const int read_lane  = 5;
   const int write_lane = 11;
@@ -124,8 +125,8 @@ std::vector<EndSetting> phase_ends(Bench& b, bool high, int gate) {
   for (int lane = 0; lane < kRxLanes; ++lane) ch.set_rx_skew(lane, high ? -skew(b.rng) : skew(b.rng));
   ch.set_rx_skew(read_lane, 0.0);
   ch.set_tx_skew(write_lane, 0.0);
-  double read_target  = high ? kTopCode[kRead] - kPhaseStart : kPhaseStart;
-  double write_target = high ? kTopCode[kWrite] - kPhaseStart : kPhaseStart;
+  double read_target  = high ? kTopCode[kRead] - inside : inside;
+  double write_target = high ? kTopCode[kWrite] - inside : inside;
   ch.set_rx_skew(read_lane,
                  (read_target - ch.read_phase_centre(read_lane, b.h.timing().rl, gate)) / kPiSteps);
   ch.set_tx_skew(write_lane, (ch.write_phase_centre(write_lane) - write_target) / kPiSteps);
@@ -172,12 +173,25 @@ void write_sweep_edges(Bench& b, int gate) {
   }
 }
 
-void restore_with_edges(Bench& b, int gate, const char* test) {
+void restore_with_edges(Bench& b, int gate, const char* test,
+                        const std::vector<EndSetting>& ends = {}) {
   b.h.reset();
   b.h.program_timing();
   apb(b).wr(PK_REG_IRQ_ENABLE, kIrqAll);
   write_sweep_edges(b, gate);
-  b.h.restore(b.h.analytic_restore(gate), gate);
+
+  std::array<LaneRestore, kRxLanes> lanes = b.h.analytic_restore(gate);
+  for (const EndSetting& end : ends) {
+    if (end.restored < 0) continue;
+    LaneRestore& lane = lanes[end.lane];
+    switch (end.kind) {
+      case kRead: lane.read_phase = end.restored; break;
+      case kWrite: lane.write_phase = end.restored; break;
+      case kUpper: lane.upper = end.restored; break;
+      default: lane.lower = end.restored; break;
+    }
+  }
+  b.h.restore(lanes, gate);
   b.h.check(apb(b).rd(PK_REG_TRACK) == 0x00402035u, "%s: TRACK 0x%08x after the restore", test,
             apb(b).rd(PK_REG_TRACK));
 }
@@ -712,6 +726,384 @@ int test_track_end_inward(const TestArgs& args) {
   return b.h.errors();
 }
 
+// ============================================================================
+// track_floor_inward
+// ============================================================================
+constexpr double  kFloorInside = 6.0;     // codes or steps from the end to a centre at the restore
+constexpr int     kFloorStart  = 1;       // codes or steps from the end to the restored setting
+constexpr int64_t kFloorStand  = 60000;   // clocks with every eye standing
+constexpr int64_t kFloorDrift  = 80000;   // clocks of drift toward mid-range
+constexpr int64_t kFlagWait    = 8192;    // eight refresh gaps, each parameter probed in several
+
+// A tracker that holds requirement 2 follows a drift of one step per 10,000
+// clocks and one code per 20,000 clocks, so it moves a setting at least that
+// fast. A named setting is restored 5 from its centre and must close 2 of
+// them, so it is judged from two drift periods of its kind after the
+// restore: 20,000 clocks for a phase and 40,000 for a threshold.
+int64_t settle_allowance(Bench& b, int kind) {
+  const ChannelConfig& config = channel(b).config();
+  int64_t              period = kind == kRead || kind == kWrite ? config.timing_drift_clocks
+                                                                : config.threshold_drift_clocks;
+  double               close  = kFloorInside - kFloorStart - kTrackLimit;
+  return static_cast<int64_t>(std::ceil(close - 1e-9)) * period;
+}
+
+// Offset that puts a threshold centre on `centre`. The centre moves against
+// the offset code for code, and the later passes take up what the eye's
+// shape adds.
+void place_threshold(Bench& b, int lane, bool upper, double centre) {
+  Channel& ch = channel(b);
+  for (int pass = 0; pass < 3; ++pass) {
+    double now   = upper ? ch.upper_centre(lane) : ch.lower_centre(lane);
+    double high  = ch.upper_offset(lane), low = ch.lower_offset(lane);
+    if (upper) high += now - centre;
+    else low += now - centre;
+    ch.set_offsets(lane, high, low);
+  }
+}
+
+// Lane 7's upper and lane 2's lower threshold, lane 5's read phase and lane
+// 11's write phase restored one code or step from their ends with their eye
+// centres kFloorInside from the end, the reads gated at RL + 4
+std::vector<EndSetting> floor_ends(Bench& b, int gate) {
+  Channel& ch = channel(b);
+  ch.set_noise(kEndNoise);
+  calm_offsets(b, {});
+  std::vector<EndSetting> ends = phase_ends(b, true, gate, kFloorInside);
+  ends.push_back({kUpper, 7, true});
+  ends.push_back({kLower, 2, false});
+  place_threshold(b, 7, true, kTopCode[kUpper] - kFloorInside);
+  place_threshold(b, 2, false, kFloorInside);
+  for (EndSetting& end : ends) end.restored = end.high ? end.end() - kFloorStart : kFloorStart;
+  return ends;
+}
+
+// Distance of a named setting from its clipped centre over the run
+struct FloorFigure {
+  double   start        = 0.0;
+  double   early        = 0.0;  // largest inside the allowance, not judged
+  double   worst        = 0.0;
+  int64_t  worst_at     = -1;
+  int      worst_live   = 0;
+  double   worst_centre = 0.0;
+  int64_t  first_over   = -1;
+  uint64_t over         = 0;
+  double   centre_start = 0.0;
+};
+
+struct FloorResult {
+  Figures                         figures;
+  Figures                         others;  // settings not named, for the report
+  std::vector<FloorFigure>        named;
+  std::array<LaneLimit, kRxLanes> lanes;
+  std::array<int64_t, kRxLanes>   close_since;   // live closer than D_FLOOR to an end since
+  std::array<int64_t, kRxLanes>   flag_missing;  // first sample with a flag due and clear
+  int64_t                         drift_at = -1;
+  int64_t                         planned  = -1;  // last clock of the drift
+  int64_t                         end_at   = -1;
+  int64_t                         irq_at   = -1;
+  int64_t                         alarm_at = -1;
+  uint32_t                        alarms   = 0;
+};
+
+double clipped_centre(Bench& b, int kind, int lane) {
+  return std::max(0.0, std::min(double(kTopCode[kind]), raw_centre(b, kind, lane)));
+}
+
+int named_index(const std::vector<EndSetting>& ends, int kind, int lane) {
+  for (size_t i = 0; i < ends.size(); ++i) {
+    if (ends[i].kind == kind && ends[i].lane == lane) return static_cast<int>(i);
+  }
+  return -1;
+}
+
+// Every setting of every lane against its clipped centre, the named ones
+// only after their allowance, and the causes of a limit flag
+void sample_floor(Bench& b, FloorResult& r, std::vector<EndSetting>& ends,
+                  const std::array<Edges, kRxLanes>& edges, int64_t first, int floor, int margin,
+                  const char* test) {
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    int live[kKinds], shadow[kKinds];
+    read_settings(b, lane, PK_LN_LIVE_RX, PK_LN_LIVE_TX, live);
+    read_settings(b, lane, PK_LN_SHADOW_RX, PK_LN_SHADOW_TX, shadow);
+    LaneLimit& limit = r.lanes[lane];
+    bool       close = false;
+
+    for (int kind = 0; kind < kKinds; ++kind) {
+      if (kind == kWrite && lane >= kTxLanes) continue;
+      int    top    = kTopCode[kind];
+      double centre = clipped_centre(b, kind, lane);
+      int    named  = named_index(ends, kind, lane);
+      bool   judged = named < 0 || b.now() - first >= settle_allowance(b, kind);
+      record(b, r.figures, kind, lane, live[kind], centre, judged, test);
+      if (named < 0 && std::fabs(live[kind] - centre) > r.others.worst[kind]) {
+        r.others.worst[kind]       = std::fabs(live[kind] - centre);
+        r.others.worst_lane[kind]  = lane;
+        r.others.worst_clock[kind] = b.now();
+      }
+
+      if (named >= 0) {
+        FloorFigure& fig   = r.named[named];
+        double       error = std::fabs(live[kind] - centre);
+        ends[named].live   = live[kind];
+        if (!judged) {
+          fig.early = std::max(fig.early, error);
+        } else {
+          if (error > fig.worst || fig.worst_at < 0) {
+            fig.worst        = error;
+            fig.worst_at     = b.now();
+            fig.worst_live   = live[kind];
+            fig.worst_centre = centre;
+          }
+          if (error > kTrackLimit + 1e-9) {
+            ++fig.over;
+            if (fig.first_over < 0) fig.first_over = b.now();
+          }
+        }
+      }
+
+      for (int value : {live[kind], shadow[kind]}) {
+        limit.nearest = std::min(limit.nearest, std::min(value, top - value));
+      }
+      close |= std::min(live[kind], top - live[kind]) < floor;
+      int d = probe_distance(edges[lane], kind, live[kind], margin);
+      if (live[kind] - d < 0 && live[kind] + d > top) limit.wide = true;
+    }
+
+    if (!close) r.close_since[lane] = -1;
+    else if (r.close_since[lane] < 0) r.close_since[lane] = b.now();
+  }
+  ++r.figures.samples;
+}
+
+// Flags of section 9.5. A named lane is probed within D_FLOOR of its end
+// from the restore on, and any lane whose live setting stays that close
+// for kFlagWait has had a probe there.
+void read_flags(Bench& b, FloorResult& r, uint32_t named, int64_t first, int floor) {
+  uint32_t flags = apb(b).rd(PK_REG_LANE_LIMIT);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    LaneLimit& limit = r.lanes[lane];
+    bool       set   = (flags >> lane) & 1u;
+    if (set && limit.flag_seen < 0) {
+      limit.flag_seen = b.now();
+      limit.caused    = limit.nearest < floor || limit.wide;
+    }
+    if (!set && limit.flag_seen >= 0 && limit.flag_lost < 0) limit.flag_lost = b.now();
+
+    bool due = (((named >> lane) & 1u) && b.now() - first >= kFlagWait) ||
+               (r.close_since[lane] >= 0 && b.now() - r.close_since[lane] >= kFlagWait);
+    if (due && !set && r.flag_missing[lane] < 0) r.flag_missing[lane] = b.now();
+  }
+}
+
+// The eyes stand for kFloorStand clocks and then drift toward mid-range for
+// kFloorDrift clocks, with traffic at half the clocks and a sample every
+// 1,000 clocks and after every swap
+FloorResult run_floor(Bench& b, std::vector<EndSetting>& ends, int floor, int margin,
+                      const char* test) {
+  FloorResult r;
+  r.named.resize(ends.size());
+  r.close_since.fill(-1);
+  r.flag_missing.fill(-1);
+
+  Controller& ctrl        = b.h.ctrl();
+  ctrl.config().occupancy = kOccupancy;
+  ctrl.config().traffic   = true;
+  channel(b).set_drift(false);
+  b.h.set_watchdog(kFloorStand + kFloorDrift + 200000);
+
+  std::array<Edges, kRxLanes> edges;
+  for (int lane = 0; lane < kRxLanes; ++lane) edges[lane] = read_edges(b, lane);
+  const int64_t  first = b.now();
+  const int64_t  drift = first + kFloorStand;
+  const int64_t  last  = drift + kFloorDrift;
+  const uint32_t named = lane_mask(ends);
+  r.planned            = last;
+
+  for (size_t i = 0; i < ends.size(); ++i) {
+    r.named[i].centre_start = raw_centre(b, ends[i].kind, ends[i].lane);
+    r.named[i].start =
+        std::fabs(read_live(b, ends[i].kind, ends[i].lane) - r.named[i].centre_start);
+  }
+  sample_floor(b, r, ends, edges, first, floor, margin, test);
+
+  while (b.now() < last) {
+    if (r.drift_at < 0 && b.now() >= drift) {
+      drift_to_ends(b, ends, -1, kFloorDrift);
+      r.drift_at = b.now();
+    }
+    uint64_t swaps = b.h.update_swaps();
+    int64_t  next  = b.now() + kSampleEvery;
+    if (r.drift_at < 0) next = std::min(next, drift);
+    b.h.run_until([&] { return b.h.update_swaps() != swaps || b.now() >= next; },
+                  static_cast<uint64_t>(kSampleEvery));
+
+    // A retrain moves the gate and every setting, so the run stops at the
+    // alarm that requests it and the samples before it are judged
+    uint32_t irq     = apb(b).rd(PK_REG_IRQ_STATUS);
+    uint32_t retrain = (apb(b).rd(PK_REG_STATUS) >> 9) & 3u;
+    if ((irq & PK_IRQ_ALARM) || retrain != 0) {
+      r.alarm_at = b.now();
+      r.alarms   = apb(b).rd(PK_REG_ALARMS);
+      break;
+    }
+
+    sample_floor(b, r, ends, edges, first, floor, margin, test);
+    read_flags(b, r, named, first, floor);
+    if (r.irq_at < 0 && (irq & PK_IRQ_LIMIT)) r.irq_at = b.now();
+  }
+  if (r.alarm_at < 0) r.end_at = b.now();
+  end_traffic(b);
+  return r;
+}
+
+void judge_floor(Bench& b, const FloorResult& r, const std::vector<EndSetting>& ends,
+                 const Counts& before, int floor, const char* test) {
+  const Figures& f = r.figures;
+
+  // Named settings
+  for (size_t i = 0; i < ends.size(); ++i) {
+    const EndSetting&  end   = ends[i];
+    const FloorFigure& fig   = r.named[i];
+    int64_t            allow = settle_allowance(b, end.kind);
+    b.h.note("%s: lane %d %s restored %d, centre %.2f (%.2f away), now %d against %.2f, "
+             "worst %.2f inside the first %lld clocks",
+             test, end.lane, kKindName[end.kind], end.restored, fig.centre_start, fig.start,
+             end.live, raw_centre(b, end.kind, end.lane), fig.early,
+             static_cast<long long>(allow));
+    b.h.note("%s: lane %d %s worst %.2f after them at clock %lld (live %d, centre %.2f), "
+             "%llu samples over %.0f from %lld, limit flag from %lld",
+             test, end.lane, kKindName[end.kind], fig.worst, static_cast<long long>(fig.worst_at),
+             fig.worst_live, fig.worst_centre, static_cast<unsigned long long>(fig.over),
+             kTrackLimit, static_cast<long long>(fig.first_over),
+             static_cast<long long>(r.lanes[end.lane].flag_seen));
+  }
+  for (int kind = 0; kind < kKinds; ++kind) {
+    b.h.note("%s: largest judged %s error %.2f (lane %d, clock %lld), %llu samples over %.0f",
+             test, kKindName[kind], f.worst[kind], f.worst_lane[kind],
+             static_cast<long long>(f.worst_clock[kind]),
+             static_cast<unsigned long long>(f.over[kind]), kTrackLimit);
+  }
+  const Figures& o = r.others;
+  b.h.note("%s: other settings within %.2f, %.2f, %.2f and %.2f (read phase lane %d, write "
+           "phase lane %d, upper lane %d, lower lane %d)",
+           test, o.worst[kRead], o.worst[kWrite], o.worst[kUpper], o.worst[kLower],
+           o.worst_lane[kRead], o.worst_lane[kWrite], o.worst_lane[kUpper], o.worst_lane[kLower]);
+
+  // Run length and stimulus
+  b.h.check(r.alarm_at < 0, "%s: monitor alarm or retrain by clock %lld, ALARMS 0x%05x", test,
+            static_cast<long long>(r.alarm_at), r.alarms);
+  b.h.check(r.alarm_at >= 0 || (r.drift_at >= 0 && r.end_at >= r.planned),
+            "%s: drift from %lld, run ended at %lld before clock %lld", test,
+            static_cast<long long>(r.drift_at), static_cast<long long>(r.end_at),
+            static_cast<long long>(r.planned));
+  const ChannelConfig& config = channel(b).config();
+  for (size_t i = 0; i < ends.size() && r.alarm_at < 0; ++i) {
+    const EndSetting& end    = ends[i];
+    double            centre = raw_centre(b, end.kind, end.lane);
+    double            inward = end.high ? r.named[i].centre_start - centre
+                                        : centre - r.named[i].centre_start;
+    int64_t           period = end.kind == kRead || end.kind == kWrite
+                                   ? config.timing_drift_clocks
+                                   : config.threshold_drift_clocks;
+    double            planned = double(kFloorDrift) / double(period);
+    b.h.check(std::fabs(inward - planned) <= 1.0,
+              "%s: lane %d %s centre moved %.2f toward mid-range, planned %.0f", test, end.lane,
+              kKindName[end.kind], inward, planned);
+  }
+
+  // Requirement 2 on each named setting after its allowance
+  for (size_t i = 0; i < ends.size(); ++i) {
+    const EndSetting&  end = ends[i];
+    const FloorFigure& fig = r.named[i];
+    b.h.check(fig.worst_at >= 0 && fig.worst <= kTrackLimit + 1e-9,
+              "%s: lane %d %s %.2f from its clipped centre at clock %lld (live %d, centre "
+              "%.2f), %llu samples over %.0f after %lld clocks",
+              test, end.lane, kKindName[end.kind], fig.worst,
+              static_cast<long long>(fig.worst_at), fig.worst_live, fig.worst_centre,
+              static_cast<unsigned long long>(fig.over), kTrackLimit,
+              static_cast<long long>(settle_allowance(b, end.kind)));
+  }
+  judge_traffic(b, f, before, test);
+
+  // Limit flags
+  uint32_t limit_reg = apb(b).rd(PK_REG_LANE_LIMIT);
+  bool     any_flag  = false;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    const LaneLimit& limit = r.lanes[lane];
+    any_flag |= limit.flag_seen >= 0;
+    b.h.check(r.flag_missing[lane] < 0,
+              "%s: lane %d limit flag clear at %lld with a setting closer than D_FLOOR %d to an "
+              "end for %lld clocks",
+              test, lane, static_cast<long long>(r.flag_missing[lane]), floor,
+              static_cast<long long>(kFlagWait));
+    b.h.check(limit.flag_seen < 0 || limit.caused,
+              "%s: lane %d limit flag at %lld with its settings %d or more from the ends and D "
+              "inside the range, D_FLOOR %d",
+              test, lane, static_cast<long long>(limit.flag_seen), limit.nearest, floor);
+    b.h.check(limit.flag_lost < 0,
+              "%s: lane %d limit flag set at %lld and clear at %lld with no reset", test, lane,
+              static_cast<long long>(limit.flag_seen), static_cast<long long>(limit.flag_lost));
+    uint32_t stat = apb(b).lane_rd(lane, PK_LN_LANE_STAT);
+    b.h.check(bool(stat & PK_LN_STAT_LIMIT) == bool((limit_reg >> lane) & 1u),
+              "%s: lane %d LANE_STAT 0x%03x against LANE_LIMIT 0x%05x", test, lane, stat,
+              limit_reg);
+  }
+
+  // LIMIT in IRQ_STATUS exactly when a flag was raised, and irq from it alone
+  uint32_t irq = apb(b).rd(PK_REG_IRQ_STATUS);
+  b.h.note("%s: LANE_LIMIT 0x%05x, IRQ_STATUS 0x%03x, LIMIT first seen at %lld", test, limit_reg,
+           irq, static_cast<long long>(r.irq_at));
+  b.h.check(bool(irq & PK_IRQ_LIMIT) == any_flag,
+            "%s: IRQ_STATUS 0x%03x with %s limit flag seen", test, irq, any_flag ? "a" : "no");
+  apb(b).wr(PK_REG_IRQ_ENABLE, PK_IRQ_LIMIT);
+  b.h.run(2);
+  b.h.check(b.h.irq() == any_flag, "%s: irq %d with LIMIT alone enabled and %s limit flag seen",
+            test, b.h.irq() ? 1 : 0, any_flag ? "a" : "no");
+  apb(b).wr(PK_REG_IRQ_ENABLE, kIrqAll);
+
+  uint32_t proto = apb(b).rd(PK_REG_PROTO);
+  uint32_t wrong = PK_IRQ_PROTO | PK_IRQ_UPD_TIMEOUT | PK_IRQ_UPD_DEADLINE | PK_IRQ_ALARM |
+                   PK_IRQ_ESCALATION;
+  b.h.check(proto == 0 && (irq & wrong) == 0, "%s: PROTO 0x%x, IRQ_STATUS 0x%03x", test, proto,
+            irq);
+}
+
+// Settings one code or step from their ends, with their eyes centred 5
+// further in, stand and then drift toward mid-range. Both seeds take the
+// same four settings on channels of their own.
+int test_track_floor_inward(const TestArgs& args) {
+  const char*             test = "track_floor_inward";
+  Bench                   b(args);
+  const int               gate = b.h.timing().rl + 4;
+  std::vector<EndSetting> ends = floor_ends(b, gate);
+  restore_with_edges(b, gate, test, ends);
+  check_cut_edges(b, ends, "restored", test);
+
+  for (const EndSetting& end : ends) {
+    int    live   = read_live(b, end.kind, end.lane);
+    double centre = raw_centre(b, end.kind, end.lane);
+    double inside = end.high ? end.end() - centre : centre;
+    b.h.check(live == end.restored, "%s: lane %d %s live %d after the restore, written %d", test,
+              end.lane, kKindName[end.kind], live, end.restored);
+    b.h.check(std::fabs(inside - kFloorInside) <= 0.5,
+              "%s: lane %d %s centre %.2f, %.2f from its end, placed at %.1f", test, end.lane,
+              kKindName[end.kind], centre, inside, kFloorInside);
+  }
+
+  uint32_t track  = apb(b).rd(PK_REG_TRACK);
+  int      margin = static_cast<int>((track >> 4) & 0xFFu);
+  int      floor  = static_cast<int>((track >> 12) & 0xFu);
+  b.h.check(kFloorStart < floor, "%s: D_FLOOR %d does not cover a setting %d from its end", test,
+            floor, kFloorStart);
+
+  Counts      before = b.counts();
+  FloorResult r      = run_floor(b, ends, floor, margin, test);
+  judge_floor(b, r, ends, before, floor, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
 }  // namespace
 
 const std::vector<TestInfo>& end_tests() {
@@ -720,6 +1112,7 @@ const std::vector<TestInfo>& end_tests() {
       {"track_end_phase", test_track_end_phase, false},
       {"track_end_trained", test_track_end_trained, false},
       {"track_end_inward", test_track_end_inward, false},
+      {"track_floor_inward", test_track_floor_inward, false},
   };
   return list;
 }
