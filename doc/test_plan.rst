@@ -827,6 +827,29 @@ track_end_inward     1, 2    Restores as track_range_end and track_end_phase,  T
                              clears it. LANE_STAT bit 9 equals the lane's
                              LANE_LIMIT bit, and LIMIT is in IRQ_STATUS
                              exactly when a flag was raised.
+track_floor_inward   1, 2    Restore with lane 7's upper threshold at code     Target 2,
+                             126, lane 2's lower at code 1, lane 5's read      case S5,
+                             phase at 5,182 and lane 11's write phase at       section 9.5
+                             1,022, each 5 from its eye centre (121, 6, 5,177
+                             and 1,017, noise 1.66 LSB, gate RL + 4), sweep
+                             edges cut at the range ends and TRACK at its
+                             reset value. The eyes stand for 60,000 clocks
+                             and then drift toward mid-range for 80,000
+                             clocks under traffic at 50%. Every other setting
+                             within 3 of its centre from the restore on, and
+                             every named one from two drift periods of its
+                             kind after it (20,000 clocks for a phase, 40,000
+                             for a threshold), the time in which a tracker
+                             that only keeps pace with the drift of section
+                             5.1 closes the 2 steps or codes to the limit. The
+                             limit flags of the named lanes within 8,192
+                             clocks of the restore, and of any lane whose
+                             live setting stays closer than D_FLOOR to an end
+                             for that long, no flag without a cause as in
+                             track_end_inward and none cleared, LANE_STAT bit
+                             9, LIMIT and ``irq``. No read or write lost or
+                             wrong and no monitor alarm. The worst distance
+                             of each named setting is printed with its clock.
 ===================  ======  ================================================  =============
 
 The range-end tests that restore write every lane's edges as a sweep would
