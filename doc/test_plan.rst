@@ -988,6 +988,28 @@ eye_scan_in_gap       1       As retrain_in_gap with an eye-scan request at     
                               the scanned slicer moves, RESULT complete,
                               every point against the model, PROTO clear and
                               the tRFC rule at the fall.
+eye_scan_abort_wait   1       SETTLE 15 at CMD_DELAY 1, RL 4 and WL 4 after a   Eye scanner,
+                              restore. EYE_ABORT at BURSTS 0 in the wait        settle time
+                              after a probe change: no RDTR after the change
+                              and no stored count above the 40 symbols of
+                              one burst. EYE_ABORT at BURSTS 15 once the last
+                              RDTR of a point is on the DRAM port: no RDTR
+                              after the abort. Each abort gives RESULT
+                              aborted, EYE_DONE, the request down within 128
+                              clocks or the tRFC rule, no more points changed
+                              than were finished, each consistent with the
+                              model, settings and AFE codes kept and PROTO
+                              clear.
+eye_scan_restart      1       A controller RD about 100 points into a scan at   Eye scanner,
+                              BURSTS 1 after a restore, then EYE_ABORT 60       bus rules
+                              RDTR after the RD. One RD on the DRAM port,
+                              PROTO bit 0 alone and its interrupt. The first
+                              RDTR after the RD is issued more than 32 clocks
+                              after the RD's last busy clock and probes the
+                              first point (phase index 0, code 0). RESULT
+                              aborted, EYE_DONE, no more points changed than
+                              either pass finished, each consistent with the
+                              model, settings and AFE codes kept.
 aggressor_victim      1       AGGRESSOR_EN with one DQ and one EDC victim,      Pattern
                               from reset. Every RDTR of training and scans      engine,
                               carries the sources of section 9.8 of the         target 1

@@ -1397,6 +1397,280 @@ int test_cmd_in_tracker_gap(const TestArgs& args) {
   return h.errors();
 }
 
+// ============================================================================
+// eye_scan_abort_wait
+// ============================================================================
+// SETTLE 15 at CMD_DELAY 1 and RL 4 after a restore, so the scanner waits
+// after every probe change, and at BURSTS 15 the first results of a point
+// return while its last RDTR are still issued. EYE_ABORT in the wait after a
+// probe change at BURSTS 0, then in the wait for the results of a point's
+// last RDTR at BURSTS 15.
+int test_eye_scan_abort_wait(const TestArgs& args) {
+  const char*  test = "eye_scan_abort_wait";
+  Harness      h(HarnessConfig::seeded(args.seed));
+  EyeWatch     watch(h);
+  SliceTiming& t = h.timing();
+  t.cmd_delay    = 1;
+  t.rl           = 4;
+  t.wl           = 4;
+  t.settle       = 15;
+  h.reset();
+  h.program_timing();
+  h.disable_tracking();
+  h.restore_analytic();
+  Apb&      apb  = h.apb();
+  const int lane = static_cast<int>((args.seed * 7 + 3) % kRxLanes);
+  apb.wr(PK_REG_IRQ_ENABLE, PK_IRQ_EYE_DONE | PK_IRQ_PROTO);
+  apb.wr(PK_REG_PROTO, 0xFFFFFFFFu);
+
+  // Abort between a probe change and the point's RDTR, BURSTS 0 read as 1
+  {
+    Settings  settings = read_settings(h);
+    AfeCodes  codes    = h.codes();
+    EyeMap    old_map  = read_ram(h);
+    ScanModel model    = model_scan(h, lane, false, 0, settings.live_rx[lane]);
+    watch.arm(lane, false, codes);
+    const int                  points = 60 + static_cast<int>(args.seed % 7) * 9;
+    std::unique_ptr<RdtrCount> counter;
+    int64_t                    change = -1;
+    int                        before = 0;
+    AfeCodes                   last   = codes;
+    AbortRun                   run    = abort_when(
+        h, watch, eye_cfg(lane, false, 0),
+        [&] {
+          if (!counter) counter.reset(new RdtrCount(h, watch.windows.back().grant));
+          int  seen  = counter->count();
+          bool moved = !h.codes().rx_equal(last, lane);
+          last       = h.codes();
+          if (seen < points || !moved) return false;
+          change = static_cast<int64_t>(h.now());
+          before = seen;
+          return true;
+        },
+        scan_limit(h, 0), test);
+    if (!run.ended) return h.errors();
+    int after = rdtr_between(h, change, run.fall + h.timing().dfi_to_dram());
+    h.note("%s: settle wait: probe change at %lld after %d RDTR, EYE_ABORT at %lld, %d RDTR "
+           "after the change, %d in the window",
+           test, static_cast<long long>(change), before, static_cast<long long>(run.abort_clock),
+           after, run.rdtr);
+    h.check(after == 0, "%s: settle wait: %d RDTR after the probe change that EYE_ABORT followed",
+            test, after);
+
+    // A point probed by one burst counts at most its 40 symbols
+    EyeMap map  = read_ram(h);
+    int    over = 0;
+    for (int index = 0; index < kPoints; ++index) {
+      size_t at = static_cast<size_t>(index);
+      if (map[at] != old_map[at] && map[at] > 40) ++over;
+    }
+    h.check(over == 0, "%s: settle wait: %d stored points count more than the 40 symbols of one "
+                       "burst at BURSTS 0",
+            test, over);
+    check_stored(h, old_map, map, model, before, test);
+    h.check(h.codes() == codes, "%s: settle wait: AFE codes after the abort differ from before",
+            test);
+    h.check(watch.foreign_changes == 0,
+            "%s: settle wait: the scan moved another lane or the other slicer", test);
+    check_settings_kept(h, settings, test, "after the abort in the settle wait");
+    h.run(2000);
+  }
+
+  // Abort once the last RDTR of a point is on the DRAM port
+  {
+    const int bursts   = 15;
+    Settings  settings = read_settings(h);
+    AfeCodes  codes    = h.codes();
+    EyeMap    old_map  = read_ram(h);
+    ScanModel model    = model_scan(h, lane, true, bursts, settings.live_rx[lane]);
+    watch.arm(lane, true, codes);
+    const int                  target = bursts * (20 + static_cast<int>(args.seed % 5) * 7);
+    std::unique_ptr<RdtrCount> counter;
+    AbortRun                   run = abort_when(
+        h, watch, eye_cfg(lane, true, bursts),
+        [&] {
+          if (!counter) counter.reset(new RdtrCount(h, watch.windows.back().grant));
+          return counter->count() >= target;
+        },
+        scan_limit(h, bursts), test);
+    if (!run.ended) return h.errors();
+    int late = rdtr_between(h, run.abort_clock + h.timing().cmd_delay + 1,
+                            run.fall + h.timing().dfi_to_dram());
+    h.note("%s: result wait: EYE_ABORT at %lld after RDTR %d, %d RDTR in the window, %d after "
+           "the abort",
+           test, static_cast<long long>(run.abort_clock), target, run.rdtr, late);
+    h.check(late == 0, "%s: result wait: %d RDTR on the DRAM port after the EYE_ABORT access",
+            test, late);
+    check_stored(h, old_map, read_ram(h), model, run.rdtr / bursts, test);
+    h.check(h.codes() == codes, "%s: result wait: AFE codes after the abort differ from before",
+            test);
+    h.check(watch.foreign_changes == 0,
+            "%s: result wait: the scan moved another lane or the other slicer", test);
+    check_settings_kept(h, settings, test, "after the abort in the result wait");
+  }
+  uint32_t proto = apb.rd(PK_REG_PROTO);
+  h.check(proto == 0, "%s: PROTO 0x%x after the aborted scans", test, proto);
+  h.finish();
+  return h.errors();
+}
+
+// ============================================================================
+// eye_scan_restart
+// ============================================================================
+// A controller RD about 100 points into a granted scan at BURSTS 1 breaks the
+// bus rules. The scan starts again from its first point once every lane has
+// been idle for 32 clocks after the RD, and EYE_ABORT ends it 60 RDTR later.
+int test_eye_scan_restart(const TestArgs& args) {
+  const char* test = "eye_scan_restart";
+  Harness     h(HarnessConfig::seeded(args.seed));
+  EyeWatch    watch(h);
+  Apb&        apb  = h.apb();
+  Controller& ctrl = h.ctrl();
+  h.reset();
+  h.program_timing();
+  h.disable_tracking();
+  h.restore_analytic();
+  const int  lane  = static_cast<int>((args.seed * 11 + 2) % kRxLanes);
+  const bool lower = (args.seed & 1) == 0;
+  apb.wr(PK_REG_IRQ_ENABLE, PK_IRQ_EYE_DONE | PK_IRQ_PROTO);
+
+  // Data for the RD, written before the scan
+  const uint32_t kAddress = 0x30000u;
+  ctrl.write(kAddress, ctrl.random_burst());
+  h.check(ctrl.drain(), "%s: write before the scan not drained", test);
+  h.run(200);
+  apb.wr(PK_REG_PROTO, 0xFFFFFFFFu);
+
+  Settings  settings = read_settings(h);
+  AfeCodes  codes    = h.codes();
+  EyeMap    old_map  = read_ram(h);
+  ScanModel model    = model_scan(h, lane, lower, 1, settings.live_rx[lane]);
+  watch.arm(lane, lower, codes);
+
+  // First point: phase index 0 saturated at read phase 0, code 0
+  const int live     = static_cast<int>(PK_LN_RX_PHASE(settings.live_rx[lane]));
+  const int first_pi = std::max(0, live - 32) & 63;
+
+  // Scanned lane's PI code and slicer code as each RDTR reaches the DRAM port
+  struct Probe {
+    int64_t clock;
+    int     pi;
+    int     code;
+  };
+  std::vector<Probe> probes;
+  size_t             logged = h.dram().commands().size();
+  h.add_monitor([&] {
+    const std::vector<DramCommand>& log = h.dram().commands();
+    for (; logged < log.size(); ++logged) {
+      if (log[logged].op != kOpRdtr) continue;
+      const AfeCodes& now = h.codes();
+      probes.push_back(
+          {log[logged].clock, now.rx_pi[lane], lower ? now.lower[lane] : now.upper[lane]});
+    }
+  });
+
+  // The RD once the scan is past its first points, the abort 60 RDTR after
+  // it. The controller's refresh is held meanwhile, so that the RD is its
+  // only command in the window.
+  const int                  points = 100 + static_cast<int>(args.seed % 5) * 13;
+  const int                  again  = 60;
+  CtrlConfig&                config = ctrl.config();
+  std::unique_ptr<RdtrCount> counter;
+  int64_t                    driven = -1;
+  int                        rd     = -1;
+  AbortRun                   run    = abort_when(
+      h, watch, eye_cfg(lane, lower, 1),
+      [&] {
+        if (!counter) counter.reset(new RdtrCount(h, watch.windows.back().grant));
+        if (driven < 0) {
+          if (counter->count() < points) return false;
+          config.refresh    = false;
+          config.ignore_ack = true;
+          ctrl.read(kAddress);
+          driven = static_cast<int64_t>(h.now());
+          return false;
+        }
+        if (rd < 0) {
+          rd = find_command(h, kOpRd, driven, static_cast<int64_t>(h.now()));
+          if (rd >= 0) {
+            config.ignore_ack = false;
+            config.refresh    = true;
+          }
+          return false;
+        }
+        int64_t at    = h.dram().commands()[static_cast<size_t>(rd)].clock;
+        int     later = 0;
+        for (const Probe& probe : probes) later += probe.clock > at;
+        return later >= again;
+      },
+      scan_limit(h, 1), test);
+  if (!run.ended) return h.errors();
+  if (!h.check(rd >= 0, "%s: controller RD not seen on the DRAM port", test)) return h.errors();
+
+  // The RD on the DRAM port, the last busy clock of its lanes and the restart
+  const SliceTiming& t       = h.timing();
+  int64_t            rd_at   = h.dram().commands()[static_cast<size_t>(rd)].clock;
+  int64_t            busy    = rd_at + std::max(h.restored_gate(), t.rl + 1);
+  int64_t            end     = run.fall + t.dfi_to_dram();
+  int                rd_seen = h.dram().count_commands(kOpRd, run.grant, end);
+  const Probe*       last    = nullptr;
+  const Probe*       next    = nullptr;
+  int                before  = 0;
+  for (const Probe& probe : probes) {
+    if (probe.clock <= run.grant) continue;
+    if (probe.clock < rd_at) {
+      last = &probe;
+      ++before;
+    } else if (!next) {
+      next = &probe;
+    }
+  }
+  if (!h.check(last && next, "%s: no RDTR on one side of the controller RD", test)) {
+    return h.errors();
+  }
+  int64_t issued = next->clock - t.cmd_delay;
+  h.note("%s: RD driven at %lld, on the DRAM port at %lld, lanes busy to %lld, %d RDTR before "
+         "it, the last at PI %d code %d, the next at %lld (issued %lld) at PI %d code %d",
+         test, static_cast<long long>(driven), static_cast<long long>(rd_at),
+         static_cast<long long>(busy), before, last->pi, last->code,
+         static_cast<long long>(next->clock), static_cast<long long>(issued), next->pi,
+         next->code);
+  h.check(rd_seen == 1, "%s: %d RD on the DRAM port in the window, expected 1", test, rd_seen);
+  h.check(last->pi != first_pi || last->code != 0,
+          "%s: the RDTR before the RD was at the first point, so a restart cannot be seen", test);
+  h.check(next->pi == first_pi && next->code == 0,
+          "%s: first RDTR after the RD at PI %d code %d, the first point is PI %d code 0", test,
+          next->pi, next->code, first_pi);
+  h.check(issued > busy + 32,
+          "%s: first RDTR after the RD issued %lld clocks after the RD's last busy clock %lld, "
+          "the lanes must first be idle for 32 clocks",
+          test, static_cast<long long>(issued - busy), static_cast<long long>(busy));
+
+  // Flagged, then aborted as any running scan
+  uint32_t proto = apb.rd(PK_REG_PROTO);
+  h.note("%s: PROTO 0x%x, IRQ_STATUS 0x%03x, EYE_STATUS 0x%x", test, proto, run.irq_status,
+         run.eye_status);
+  h.check(proto == PK_PROTO_CMD_OWNED, "%s: PROTO 0x%x, expected bit 0 alone for the RD", test,
+          proto);
+  h.check(run.irq_status & PK_IRQ_PROTO, "%s: IRQ_STATUS 0x%03x without PROTO", test,
+          run.irq_status);
+  h.check(PK_EYE_LANE(run.eye_status) == static_cast<uint32_t>(lane) &&
+              ((run.eye_status & PK_EYE_LOWER) != 0) == lower,
+          "%s: EYE_STATUS 0x%x, lane %d %s eye requested", test, run.eye_status, lane,
+          lower ? "lower" : "upper");
+
+  // Both passes store a prefix of the same point order
+  int after = 0;
+  for (const Probe& probe : probes) after += probe.clock >= rd_at && probe.clock <= end;
+  check_stored(h, old_map, read_ram(h), model, std::max(before, after), test);
+  h.check(h.codes() == codes, "%s: AFE codes after the abort differ from before", test);
+  h.check(watch.foreign_changes == 0, "%s: the scan moved another lane or the other slicer", test);
+  check_settings_kept(h, settings, test, "after the restarted scan");
+  h.check(ctrl.drain(), "%s: controller RD not returned", test);
+  h.finish();
+  return h.errors();
+}
+
 }  // namespace
 
 const std::vector<TestInfo>& cov_tests() {
@@ -1415,6 +1689,8 @@ const std::vector<TestInfo>& cov_tests() {
       {"cmd_in_init_step", test_cmd_in_init_step, true},
       {"restore_refresh", test_restore_refresh, false},
       {"cmd_in_tracker_gap", test_cmd_in_tracker_gap, true},
+      {"eye_scan_abort_wait", test_eye_scan_abort_wait, false},
+      {"eye_scan_restart", test_eye_scan_restart, true},
   };
   return list;
 }

@@ -15,4 +15,6 @@ DV_TESTS_COV := \
   eye_scan_in_gap.1 \
   cmd_in_init_step.1 \
   restore_refresh.1 \
-  cmd_in_tracker_gap.1
+  cmd_in_tracker_gap.1 \
+  eye_scan_abort_wait.1 \
+  eye_scan_restart.1
