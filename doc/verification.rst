@@ -1260,21 +1260,24 @@ the same flags. A bound module writes the counts of each run when its model
 finishes. Only runs that pass add their counts, and the counts of one source
 location are joined over every instance and build.
 
-The coverage list (``dv/coverage_tests.mk``) is a subset of the top-level
-test list on the full build. It was chosen from the counts of single runs
-on the instrumented build with every checker bound, merged with the counts
-of the unit testbenches. Runs were added cheapest first, by processor time
-for the points still missing, until every unit reached its limit and every
-cover point that a passing run reaches was hit. A run was then left out when
-the merged counts of the other runs and the unit testbenches hit every point
-that it hit, which took out ``escalation.1``, ``alarm_retrain.1``,
-``rollback_read_phase.1`` and ``update_timeout.1``. ``monitor_ends.1``
-hits no point that the other runs miss, and is kept so that the monitor's
-saturated bucket and a MON_CLEAR among events are each hit by two runs
-rather than by ``monitor_saturate.1`` alone. Every listed run must also be
-in the test list, which the target checks. No test leaves ``make
-test``, where every run, the soak runs at full length among them, is made
-with every checker bound.
+The coverage list (``dv/coverage_tests.mk``) is a subset of the top-level test
+list on the full build. It was chosen from the counts of single runs on the
+instrumented build with every checker bound, merged with the counts of the
+unit testbenches. Runs were added cheapest first, by processor time for the
+points still missing, until every unit reached its limit and every cover point
+that a passing run reaches was hit. A run was then left out when the merged
+counts of the other runs and the unit testbenches hit every point that it hit,
+which took out ``escalation.1``, ``alarm_retrain.1``,
+``rollback_read_phase.1`` and ``update_timeout.1``. The sequencer's drain
+after an abandoned training step or scan and the eye scanner's settle wait are
+reached only by ``cmd_in_late_step.1``, ``eye_scan_restart.1`` and
+``eye_scan_abort_wait.1``, which were added to keep those two units well above
+the limit. ``monitor_ends.1`` hits no point that the other runs miss, and is
+kept so that the monitor's saturated bucket and a MON_CLEAR among events are
+each hit by two runs rather than by ``monitor_saturate.1`` alone. Every listed
+run must also be in the test list, which the target checks. No test leaves
+``make test``, where every run, the soak runs at full length among them, is
+made with every checker bound.
 
 A soak run repeats the same tracking and update steps for its whole length,
 so its coverage is reached early, while its pass criteria (the tracking
@@ -1328,19 +1331,20 @@ report.
 -----------
 
 ``make coverage`` with the list above gives the figures in the table below.
-Every listed run and all 41 unit runs passed. The lines of the eye scanner
-and of the sequencer would each fall under the limit with one point fewer,
-so a change to the list or the RTL must be checked against the report.
+Every listed run and all 47 unit runs passed. On the instrumented model
+``cmd_in_late_step.1`` took 11 s, ``eye_scan_abort_wait.1`` 9 s and
+``eye_scan_restart.1`` 6 s.
 
 =======================================  ===================  ==================
 Figure                                   Measured             Target
 =======================================  ===================  ==================
-Lines of the RTL                         97.1%                90%
-Branches of the RTL                      96.3%                90%
-Least unit                               90.9% (eye scanner   90%
-                                         lines)
-Sequencer lines                          91.1%                90%
-Cover points of every bound checker      29 of 29             all
+Lines of the RTL                         98.4%                90%
+Branches of the RTL                      96.4%                90%
+Least unit                               92.2% (threshold     90%
+                                         unit branches)
+Eye scanner lines and branches           100%, 98.4%          90%
+Sequencer lines and branches             100%, 95.2%          90%
+Cover points of every bound checker      32 of 32             all
 Cover points of the test plan            19 of 19             all
 =======================================  ===================  ==================
 
