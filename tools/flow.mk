@@ -98,7 +98,7 @@ equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
     grep -o 'Verdict: .*' equiv.log | cut -c1-400; exit $$status; }
 
 # The routed units of about 84,000 cells took 12 to 27 minutes on a loaded
-# machine with two threads.
+# machine with two threads, and 1.4 to 2.4 minutes on a lightly loaded one.
 EQUIV_WALL_S ?= 3600
 EQUIV_CLOCK  ?= pk_clk
 
@@ -108,8 +108,11 @@ EQUIV_CLOCK  ?= pk_clk
 # $(call pnr_run,DIR,NETLIST)
 # The stock OpenROAD-flow-scripts flow with laypnr as its OpenROAD, on the
 # synthesized netlist in place of the flow's own synthesis.
+# The flow's own make runs serially, because two of its timing files are
+# written only as a side effect of other steps and have no rule, so a
+# parallel make from a caller's -j stops on them.
 pnr_run = mkdir -p $(1) && \
-  $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
+  $(MAKE) -j1 -C $(1) -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath syn/config.mk) \
     OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
     SYNTH_NETLIST_FILES=$(abspath $(2)) \
