@@ -77,18 +77,23 @@ module pk_seq_chk (
   localparam int DELAY_MAX = 8;
   localparam int TXPAT_MAX = 19;
   localparam int WARMUP    = 24;
+  localparam int WL_MAX    = 8;
+  localparam int WRLAT_MAX = DELAY_MAX + WL_MAX - 5;
 
   logic ctrl_cmd;
   logic ctrl_rd;
+  logic ctrl_wr;
   logic slice_own;
   logic violation;
   logic own_ref;
   logic iss_ref;
   int   delay_eff;
   int   txpat_offset;
+  int   wrlat;
 
   assign ctrl_cmd  = dfi_cmd_valid && (dfi_cmd_op != PK_OP_NOP) && (dfi_cmd_op != 3'd7);
   assign ctrl_rd   = ctrl_cmd && (dfi_cmd_op == PK_OP_RD);
+  assign ctrl_wr   = ctrl_cmd && (dfi_cmd_op == PK_OP_WR);
   assign slice_own = !seq_init_complete || upd_bus_own || job_active || seq_gap_active;
   assign violation = ctrl_cmd && ctrl_own;
   assign iss_ref   = seq_iss_valid && (seq_iss_op == PK_OP_REF);
@@ -97,6 +102,7 @@ module pk_seq_chk (
   assign delay_eff = (cfg_cmd_delay == 0) ? 1 : (cfg_cmd_delay > DELAY_MAX) ? DELAY_MAX :
       int'(cfg_cmd_delay);
   assign txpat_offset = delay_eff + int'(cfg_wl) - 4;
+  assign wrlat        = delay_eff + int'(cfg_wl) - 5;
 
   // Clocks since reset and since any REF
   int warm_q;
@@ -204,6 +210,44 @@ module pk_seq_chk (
 
   a_proto_unused :
   assert property (@(posedge clk) disable iff (!rst_n) seq_proto_evt[7:3] == 5'd0);
+
+  // --------------------------------------------------------------------------
+  // Write data tWRLAT after every WR
+  // --------------------------------------------------------------------------
+  logic [WRLAT_MAX:1] wr_hist_q;
+  logic               wr_due;
+  logic               wrdata_judged;
+  logic               wrdata_miss;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_hist_q <= '0;
+    else wr_hist_q <= {wr_hist_q[WRLAT_MAX-1:1], ctrl_wr};
+  end
+
+  always_comb begin
+    wr_due = ctrl_wr;
+    for (int k = 1; k <= WRLAT_MAX; k++) begin
+      if (wrlat == k) wr_due = wr_hist_q[k];
+    end
+  end
+
+  assign wrdata_judged = warm && wrlat >= 0 && wrlat <= WRLAT_MAX;
+  assign wrdata_miss   = wrdata_judged && (dfi_wrdata_en != wr_due);
+
+  a_wrdata_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) wrdata_miss |=> seq_proto_evt[2]);
+
+  a_flag_wrdata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(wrdata_judged) && seq_proto_evt[2] |-> $past(wrdata_miss));
+
+  c_wrdata_stray :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_proto_evt[2] && $past(wrdata_judged && dfi_wrdata_en && !wr_due));
+
+  c_wrdata_missing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_proto_evt[2] && $past(wrdata_judged && !dfi_wrdata_en && wr_due));
 
   // --------------------------------------------------------------------------
   // Delay line
