@@ -13,6 +13,7 @@ module pk_cod_chk #(
     input logic                        aln_rx_valid,
     input logic [                 1:0] aln_rx_tag,
     input logic                        aln_tag_err,
+    input logic [                 1:0] edc_busy,
     input logic                        dfi_rddata_valid,
     input logic                        dfi_rddata_err,
     input logic                        cod_ill_valid,
@@ -143,6 +144,32 @@ module pk_cod_chk #(
   assert property (disable iff (!rst_n || wq_err_ok) !wq_flush);
 
   // ==========================================================================
+  // Stale write CRCs
+  // ==========================================================================
+  localparam int STALE = 4;
+
+  // Clocks before this one with both EDC lanes idle, up to STALE
+  int  edc_idle_run;
+  wire edc_idle = (edc_busy == 2'b00);
+  wire discard_due = (edc_idle_run >= STALE) && (wq_count != 0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edc_idle_run <= 0;
+    end else if (!edc_idle) begin
+      edc_idle_run <= 0;
+    end else if (edc_idle_run < STALE) begin
+      edc_idle_run <= edc_idle_run + 1;
+    end
+  end
+
+  a_wq_discard :
+  assert property (discard_due |=> cod_wq_err && wq_count == 0);
+
+  a_wq_err_cause :
+  assert property (cod_wq_err |-> $past(discard_due || wq_overflow || wq_underflow));
+
+  // ==========================================================================
   // CRC results
   // ==========================================================================
   // Every DATA, WCRC or collision frame gives one result five clocks later.
@@ -218,6 +245,9 @@ module pk_cod_chk #(
   c_write_pass :
   cover property (cod_crc_valid && cod_crc_write && cod_crc_fail == 2'b00);
 
+  c_wq_discard :
+  cover property (discard_due);
+
 endmodule
 
 bind pk_cod pk_cod_chk #(
@@ -231,6 +261,7 @@ bind pk_cod pk_cod_chk #(
     .aln_rx_valid    (aln_rx_valid),
     .aln_rx_tag      (aln_rx_tag),
     .aln_tag_err     (aln_tag_err),
+    .edc_busy        (aln_busy[17:16]),
     .dfi_rddata_valid(dfi_rddata_valid),
     .dfi_rddata_err  (dfi_rddata_err),
     .cod_ill_valid   (cod_ill_valid),
