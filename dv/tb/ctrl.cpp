@@ -68,6 +68,8 @@ void Controller::raw_command(int op, uint32_t addr) {
   raw_addr_    = addr;
 }
 
+void Controller::stray_wrdata(int64_t clock, const Burst& data) { wrdata_[clock] = data; }
+
 bool Controller::quiet() const {
   return queue_.empty() && expects_.empty() && wrdata_.empty();
 }

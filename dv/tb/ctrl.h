@@ -109,6 +109,9 @@ class Controller {
   // A command in the next clock, outside every rule
   void raw_command(int op, uint32_t addr);
 
+  // Write data in the given clock with no WR behind it
+  void stray_wrdata(int64_t clock, const Burst& data);
+
   Burst        random_burst();
   bool         written(uint32_t addr) const { return memory_.count(addr) != 0; }
   const Burst& memory(uint32_t addr) const { return memory_.at(addr).data; }

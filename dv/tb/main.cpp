@@ -60,9 +60,12 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  // Rule-breaking tests switch off the checker's controller rules
+  // Rule-breaking tests switch off the checker's controller rules. Stray or
+  // missing write data also leaves the codec's write CRC queue to flush or
+  // underflow, which its checker then allows.
   std::vector<const char*> args(argv, argv + argc);
   if (test->breaks_controller_rules) args.push_back("+pk_chk_ctrl_off");
+  if (test->breaks_write_rules) args.push_back("+pk_cod_wq_err_ok");
   pk::set_command_args(static_cast<int>(args.size()), args.data());
 
   pk::TestArgs run;

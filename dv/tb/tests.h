@@ -25,6 +25,7 @@ struct TestInfo {
   const char*  name;
   TestFunction function;
   bool         breaks_controller_rules;
+  bool         breaks_write_rules = false;  // write data without its WR, or the reverse
 };
 
 const std::vector<TestInfo>& tests();

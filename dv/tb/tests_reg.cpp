@@ -756,6 +756,115 @@ int test_cmd_in_late_step(const TestArgs& args) {
   return h.errors();
 }
 
+// ============================================================================
+// wrdata_rule
+// ============================================================================
+// Write data with no WR, first alone and then two clocks behind the data of
+// a WR, and a WR with no write data. Each sets PROTO bit 2 and its
+// interrupt. The stray write CRCs are dropped, so the WR with data and the
+// writes after it compare clean, and the WR without data counts one failure
+// in each of CRC_WR0 and CRC_WR1.
+int test_wrdata_rule(const TestArgs& args) {
+  const char* test = "wrdata_rule";
+  Harness     h(HarnessConfig::seeded(args.seed));
+  Apb&        apb  = h.apb();
+  Controller& ctrl = h.ctrl();
+  Vpk_slice&  top  = h.dut();
+  h.reset();
+  h.program_timing();
+  h.disable_tracking();
+  h.restore_analytic();
+  apb.wr(PK_REG_IRQ_ENABLE, PK_IRQ_PROTO);
+  h.note("%s: tWRLAT %d", test, ctrl.wrlat());
+
+  auto write_counts = [&](uint32_t want, const char* step) {
+    uint32_t group0 = apb.rd(PK_REG_CRC_WR0);
+    uint32_t group1 = apb.rd(PK_REG_CRC_WR1);
+    h.note("%s: %s: CRC_WR0 %u, CRC_WR1 %u", test, step, group0, group1);
+    h.check(group0 == want && group1 == want, "%s: %s: CRC_WR0 %u, CRC_WR1 %u, expected %u",
+            test, step, group0, group1, want);
+  };
+  auto clean_traffic = [&](uint32_t base, const char* step) {
+    uint64_t checked = ctrl.reads_checked();
+    for (uint32_t i = 0; i < 8; ++i) ctrl.write(base + 64u * i, ctrl.random_burst());
+    h.run(ctrl.config().hazard + 8);
+    for (uint32_t i = 0; i < 8; ++i) ctrl.read(base + 64u * i);
+    ctrl.drain();
+    h.run(64);
+    h.check(ctrl.reads_checked() - checked == 8, "%s: %s: %llu of 8 reads checked", test, step,
+            static_cast<unsigned long long>(ctrl.reads_checked() - checked));
+    uint32_t proto = apb.rd(PK_REG_PROTO);
+    h.check(proto == 0, "%s: %s: PROTO 0x%x", test, step, proto);
+    write_counts(0, step);
+  };
+  auto flagged = [&](const char* step) {
+    uint32_t proto = apb.rd(PK_REG_PROTO);
+    uint32_t irq   = apb.rd(PK_REG_IRQ_STATUS);
+    h.note("%s: %s: PROTO 0x%x, IRQ_STATUS 0x%03x, irq %d", test, step, proto, irq, h.irq());
+    h.check(proto == PK_PROTO_WRDATA_EN, "%s: %s: PROTO 0x%x, expected bit 2 alone", test, step,
+            proto);
+    h.check((irq & PK_IRQ_PROTO) && h.irq(), "%s: %s: PROTO interrupt not raised (IRQ_STATUS "
+            "0x%03x)", test, step, irq);
+    apb.wr(PK_REG_PROTO, proto);
+    apb.wr(PK_REG_IRQ_STATUS, irq);
+    proto = apb.rd(PK_REG_PROTO);
+    h.check(proto == 0 && !h.irq(), "%s: %s: PROTO 0x%x, irq %d after clearing", test, step,
+            proto, h.irq());
+  };
+
+  clean_traffic(0x0000u, "first writes");
+
+  // Write data alone
+  ctrl.stray_wrdata(static_cast<int64_t>(h.now()) + 4, ctrl.random_burst());
+  h.run(64);
+  flagged("write data alone");
+  clean_traffic(0x1000u, "writes after the stray data");
+
+  // Write data two clocks behind the data of a WR, while the WR's CRC is due
+  bool    armed    = true;
+  int64_t wr_clock = -1;
+  h.add_monitor([&] {
+    if (!armed || !top.dfi_cmd_valid || top.dfi_cmd_op != kOpWr) return;
+    armed    = false;
+    wr_clock = static_cast<int64_t>(h.now());
+    ctrl.stray_wrdata(wr_clock + ctrl.wrlat() + 2, ctrl.random_burst());
+  });
+  ctrl.write(0x2000u, ctrl.random_burst());
+  ctrl.drain();
+  h.run(ctrl.config().hazard + 8);
+  h.check(wr_clock >= 0, "%s: no WR seen for the stray data behind it", test);
+  ctrl.read(0x2000u);
+  ctrl.drain();
+  h.run(64);
+  flagged("write data behind a WR");
+  write_counts(0, "write data behind a WR");
+  clean_traffic(0x3000u, "writes after the data behind a WR");
+
+  // WR alone, far from the addresses read back. It goes out well clear of
+  // the refresh gaps, so that it breaks no bus rule.
+  auto clear_of_gaps = [&] {
+    auto    refs = h.dram().refresh_clocks();
+    int64_t last = refs.empty() ? -1000000 : refs.back();
+    int64_t gone = static_cast<int64_t>(h.now()) - last;
+    return !h.phyupd_req() && gone >= h.timing().trfc + 16 && gone < h.timing().trefi - 300;
+  };
+  if (!h.check(h.run_until(clear_of_gaps, 4 * static_cast<uint64_t>(h.timing().trefi)),
+               "%s: no clock clear of the refresh gaps for the WR", test)) {
+    return h.errors();
+  }
+  ctrl.raw_command(kOpWr, 0x8000u);
+  h.run(256);
+  flagged("WR without data");
+  write_counts(1, "WR without data");
+  apb.wr(PK_REG_CTRL, PK_CTRL_MON_CLEAR);
+  h.run(8);
+  write_counts(0, "after MON_CLEAR");
+  clean_traffic(0x4000u, "writes after the WR without data");
+
+  h.finish();
+  return h.errors();
+}
+
 }  // namespace
 
 // The tracker tests for single-line faults are listed with these
@@ -768,6 +877,7 @@ const std::vector<TestInfo>& reg_tests() {
         {"reg_term", test_reg_term, false},
         {"cmd_in_training", test_cmd_in_training, true},
         {"cmd_in_late_step", test_cmd_in_late_step, true},
+        {"wrdata_rule", test_wrdata_rule, true, true},
     };
     const std::vector<TestInfo>& mut = mut_tests();
     all.insert(all.end(), mut.begin(), mut.end());

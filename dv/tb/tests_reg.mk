@@ -9,4 +9,5 @@ DV_TESTS_REG := \
   reg_access.1 \
   reg_term.1 \
   cmd_in_training.1 \
-  cmd_in_late_step.1
+  cmd_in_late_step.1 \
+  wrdata_rule.1
