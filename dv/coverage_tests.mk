@@ -17,6 +17,8 @@
 # monitor_saturate and monitor_ends. The two escalation_long_retrain runs
 # are left out. Each takes about 70 s on the instrumented model, and merged
 # with this list they reach no line, branch or cover point that it misses.
+# wrdata_rule alone breaks the write-data rule, which the sequencer
+# checker's cover points need.
 COV_TESTS := \
   train_all_dead.1 \
   reg_access.1 \
@@ -30,6 +32,7 @@ COV_TESTS := \
   monitor_ends.1 \
   bad_override_alarm.1 \
   cmd_in_init_step.1 \
+  wrdata_rule.1 \
   track_retrain_hold.1 \
   track_range.1 \
   eye_scan_abort_point.1 \
