@@ -216,6 +216,14 @@ cmd_in_late_step           1          A controller RD in each of 16 clocks durin
                                       interrupt, training completes within 100,000
                                       clocks, so the abandoned step's drain ends,
                                       and passing lanes within 2 steps and 2 codes.
+wrdata_rule                1          After a restore, write data with no WR, alone   Write-data
+                                      and two clocks behind the data of a WR, and a   rule
+                                      WR with no write data, each followed by a
+                                      round of writes read back. Each break sets
+                                      PROTO bit 2 alone and its interrupt, every
+                                      round reads back correctly with CRC_WR0 and
+                                      CRC_WR1 at zero, and the WR without data
+                                      counts one failure in each of them.
 =========================  =========  ==============================================  =============
 
 The model self-test ``models`` runs in the same list. It checks the code,
