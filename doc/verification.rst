@@ -305,6 +305,10 @@ clocks of a read of it
 ``dfi_wrdata_en`` tWRLAT after every WR
 =======================================  =============================================
 
+A test breaks these rules only on purpose. A raw command goes out in the
+next clock whatever the rules, and stray write data goes out in a given
+clock with no WR behind it.
+
 Every RD expects its burst exactly tRDLAT clocks later. The data is checked
 against what was written when every lane's eye is open and settled at the
 AFE codes of the sampled interval, and ``dfi_rddata_err`` must then be low.
@@ -1093,6 +1097,39 @@ late_too_long        ref_phase.3         a_hand_late
 hand_tail_lost       ref_phase.2         a_hand_margin
 ===================  ==================  ======================================
 
+The controller rules of the interface specification, section 4.4, are
+asserted in the checker of the unit that raises each PROTO event, as listed
+in the table below. The sequencer sees the command and the write enable
+after the DFI input register, which delays both by one clock, so tWRLAT
+holds between them unchanged. The write-data assertions judge only clocks
+at least 24 clocks after reset and after a change of CMD_DELAY or WL.
+
+==================  ==========  ==================================================
+Assertion           Checker     Property
+==================  ==========  ==================================================
+a_violation_flag,   pk_seq_chk  PROTO bit 0 event in the clock after a controller
+a_flag_violation                command while the slice owns the bus, and only
+                                then
+a_rddata_rule       pk_seq_chk  PROTO bit 1 event in the clock after
+                                ``dfi_rddata_en`` differs from a RD
+a_wrdata_rule,      pk_seq_chk  PROTO bit 2 event in the clock after
+a_flag_wrdata                   ``dfi_wrdata_en`` differs from a WR tWRLAT clocks
+                                earlier, and only then
+a_wq_discard        pk_cod_chk  With both EDC lanes idle in the 4 clocks before
+                                and an expected write CRC held, the write CRC
+                                queue is empty and ``cod_wq_err`` high in the
+                                next clock
+a_wq_err_cause      pk_cod_chk  ``cod_wq_err`` only in the clock after such a
+                                discard, a queue overflow or an underflow
+==================  ==========  ==================================================
+
+PROTO bit 2 is the OR of the sequencer's event and ``cod_wq_err``. Write
+data without a WR raises both, so a fault that drops one of them leaves the
+register bit set by the other, which a register check cannot see. The cover
+points ``c_wrdata_stray`` and ``c_wrdata_missing`` of the sequencer checker
+and ``c_wq_discard`` of the codec checker are hit by ``wrdata_rule``, and
+the last also by the codec unit test ``queue_stale``.
+
 Every checker in ``dv/sva`` and every simulation copy of a formal property
 in ``dv/formal`` is bound into every top-level build (the full build, the
 minimal build and the build of the second code table) and into the coverage
@@ -1137,7 +1174,8 @@ The proofs leave out the following:
 - A change of CMD_DELAY while commands are in flight
 - The WRTR data request of the command path, which the sequencer's bound
   checker asserts in every top-level run
-- The controller write-data check (PROTO bit 2), which no checker asserts
+- The controller write-data check (PROTO bit 2), which the sequencer's and
+  the codec's bound checkers assert in simulation
 - The hand-back where REFRESH or PHYUPD is written, the controller issues a
   command, an engine offers a REF or a second grant arrives between the
   job's end and the hand-back. A controller command there breaks the bus
@@ -1268,7 +1306,9 @@ for the points still missing, until every unit reached its limit and every
 cover point that a passing run reaches was hit. A run was then left out when
 the merged counts of the other runs and the unit testbenches hit every point
 that it hit, which took out ``escalation.1``, ``alarm_retrain.1``,
-``rollback_read_phase.1`` and ``update_timeout.1``. ``monitor_ends.1``
+``rollback_read_phase.1`` and ``update_timeout.1``. ``wrdata_rule.1`` was
+added later for the sequencer checker's cover points of the write-data rule,
+which no other run breaks. ``monitor_ends.1``
 hits no point that the other runs miss, and is kept so that the monitor's
 saturated bucket and a MON_CLEAR among events are each hit by two runs
 rather than by ``monitor_saturate.1`` alone. Every listed run must also be
@@ -1328,26 +1368,26 @@ report.
 -----------
 
 ``make coverage`` with the list above gives the figures in the table below.
-Every listed run and all 41 unit runs passed. The lines of the eye scanner
+Every listed run and all 47 unit runs passed. The lines of the eye scanner
 and of the sequencer would each fall under the limit with one point fewer,
 so a change to the list or the RTL must be checked against the report.
 
 =======================================  ===================  ==================
 Figure                                   Measured             Target
 =======================================  ===================  ==================
-Lines of the RTL                         97.1%                90%
-Branches of the RTL                      96.3%                90%
+Lines of the RTL                         97.0%                90%
+Branches of the RTL                      95.7%                90%
 Least unit                               90.9% (eye scanner   90%
                                          lines)
 Sequencer lines                          91.1%                90%
-Cover points of every bound checker      29 of 29             all
+Cover points of every bound checker      35 of 35             all
 Cover points of the test plan            19 of 19             all
 =======================================  ===================  ==================
 
 The coverage model's fast path stays at -O1, because at -O2 two of its eight
 fast files alone took more than 25 minutes of processor time to compile. The
-whole target took 1,700 s of processor time with ``COV_JOBS=2`` on the
-shared machine at a load of 7 to 16.
+whole target took 1,212 s of processor time and 623 s of wall time with
+``COV_JOBS=2`` on the shared machine at a load of about 6.
 
 7 Mutants
 =========
@@ -1529,6 +1569,31 @@ description and from the EDGE registers of the interface specification.
 Row m48 survives ``escalation.1``, which retrains, because a stale seek
 distance moves the probes only of a lane at its range end, so
 ``a_relearn_seek`` was added to the tracker lane checker for it.
+
+Rows m51 to m54 were not drawn. They were written on the two lines that
+raise PROTO bit 2, the sequencer's write-data event and the codec's flush of
+stale write CRCs, one row for each write-data assertion of section 4.5.
+Each row was run with ``apply.sh`` on a loaded machine and stopped on the
+assertion given in the table below, the only one to fire. The same mutated
+copies were also built without assertions and run once more, to show what
+the test's own checks find.
+
+=====  ===============================  ============================  ====  ======================
+Row    Fault                            Verdict (``wrdata_rule.1``)   Time  Without assertions
+=====  ===============================  ============================  ====  ======================
+m51    Write data without a WR not      killed (``a_wrdata_rule``)    40 s  passes
+       flagged by the sequencer
+m52    Every clock with write data or   killed (``a_flag_wrdata``)    37 s  fails, PROTO bit 2
+       a WR due flagged                                                     after clean writes
+m53    Stale write CRCs never flushed   killed (``a_wq_discard``)     38 s  fails, CRC_WR counts
+m54    Write CRC queue flushed          killed (``a_wq_err_cause``)   34 s  fails, CRC_WR counts
+       whenever the EDC lanes have not                                      and PROTO bit 2
+       been idle for 4 clocks
+=====  ===============================  ============================  ====  ======================
+
+Row m51 passes every check of ``wrdata_rule`` without assertions, because
+the codec's flush still sets PROTO bit 2 and the stray write CRC is still
+dropped.
 
 A mutated model is compiled at -O0, because the build of a row costs more
 than the short tests that now kill most rows. Before the rows start, the
