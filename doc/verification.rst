@@ -1129,6 +1129,9 @@ register bit set by the other, which a register check cannot see. The cover
 points ``c_wrdata_stray`` and ``c_wrdata_missing`` of the sequencer checker
 and ``c_wq_discard`` of the codec checker are hit by ``wrdata_rule``, and
 the last also by the codec unit test ``queue_stale``.
+Under the simulator, ``wrdata_rule.1`` and ``smoke.1`` pass with these
+assertions bound, and the copy of row m51 (section 7.2) stops on
+``a_wrdata_rule`` as under Verilator.
 
 Every checker in ``dv/sva`` and every simulation copy of a formal property
 in ``dv/formal`` is bound into every top-level build (the full build, the
