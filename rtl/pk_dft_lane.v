@@ -232,6 +232,7 @@ module pk_dft_lane #(
   wire [VW-1:0] minus_s4;
   wire [VW-1:0] dist_s4;
   wire          by_ref_s4;
+  wire          floor_s4;
   wire          same_s4;
   wire          up_ok_s5;
   wire          down_ok_s5;
@@ -260,6 +261,7 @@ module pk_dft_lane #(
       .minus_s4      (minus_s4),
       .dist_s4       (dist_s4),
       .by_ref_s4     (by_ref_s4),
+      .floor_s4      (floor_s4),
       .same_s4       (same_s4),
       .up_ok_s5      (up_ok_s5),
       .down_ok_s5    (down_ok_s5),
@@ -272,6 +274,7 @@ module pk_dft_lane #(
   wire [PK_DAC_W-1:0] lo_minus_s4;
   wire [PK_DAC_W-1:0] lo_dist_s4;
   wire                lo_by_ref_s4;
+  wire                lo_floor_s4;
   wire                lo_same_s4;
   wire                lo_up_ok_s5;
   wire                lo_down_ok_s5;
@@ -300,6 +303,7 @@ module pk_dft_lane #(
       .minus_s4      (lo_minus_s4),
       .dist_s4       (lo_dist_s4),
       .by_ref_s4     (lo_by_ref_s4),
+      .floor_s4      (lo_floor_s4),
       .same_s4       (lo_same_s4),
       .up_ok_s5      (lo_up_ok_s5),
       .down_ok_s5    (lo_down_ok_s5),
@@ -313,6 +317,8 @@ module pk_dft_lane #(
   reg rolled_q;
   reg prb_on_q;
   reg by_ref_q;
+  reg rail_ok_q;
+  reg held_q;
   reg same_q;
   reg [VW-1:0] dist_q;
   reg part_q;
@@ -330,6 +336,8 @@ module pk_dft_lane #(
   reg lo_on_q;
   reg [PK_DAC_W-1:0] lo_value_q;
   reg lo_by_ref_q;
+  reg lo_rail_ok_q;
+  reg lo_held_q;
   reg lo_same_q;
   reg [PK_DAC_W-1:0] lo_dist_q;
   reg lo_part_q;
@@ -352,35 +360,43 @@ module pk_dft_lane #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      joint_q     <= 1'b0;
-      lo_value_q  <= {PK_DAC_W{1'b0}};
-      lo_by_ref_q <= 1'b0;
-      lo_same_q   <= 1'b0;
-      lo_dist_q   <= {PK_DAC_W{1'b0}};
-      lo_part_q   <= 1'b0;
-      lo_mode_q   <= MODE_NONE;
-      prb_value   <= {VW{1'b0}};
-      by_ref_q    <= 1'b0;
-      same_q      <= 1'b0;
-      dist_q      <= {VW{1'b0}};
-      part_q      <= 1'b0;
-      mode_q      <= MODE_NONE;
-      par_q       <= PAR_RXPH;
+      joint_q      <= 1'b0;
+      lo_value_q   <= {PK_DAC_W{1'b0}};
+      lo_by_ref_q  <= 1'b0;
+      lo_rail_ok_q <= 1'b0;
+      lo_held_q    <= 1'b0;
+      lo_same_q    <= 1'b0;
+      lo_dist_q    <= {PK_DAC_W{1'b0}};
+      lo_part_q    <= 1'b0;
+      lo_mode_q    <= MODE_NONE;
+      prb_value    <= {VW{1'b0}};
+      by_ref_q     <= 1'b0;
+      rail_ok_q    <= 1'b0;
+      held_q       <= 1'b0;
+      same_q       <= 1'b0;
+      dist_q       <= {VW{1'b0}};
+      part_q       <= 1'b0;
+      mode_q       <= MODE_NONE;
+      par_q        <= PAR_RXPH;
     end else if (set_plus) begin
-      joint_q     <= joint_d;
-      lo_value_q  <= lo_plus_s4;
-      lo_by_ref_q <= lo_by_ref_s4;
-      lo_same_q   <= lo_same_s4;
-      lo_dist_q   <= lo_dist_s4;
-      lo_part_q   <= joint_d && lo_part_d;
-      lo_mode_q   <= lo_mode_s4;
-      prb_value   <= plus_s4;
-      by_ref_q    <= by_ref_s4;
-      same_q      <= same_s4;
-      dist_q      <= dist_s4;
-      part_q      <= part_d;
-      mode_q      <= mode_s4;
-      par_q       <= sel_q;
+      joint_q      <= joint_d;
+      lo_value_q   <= lo_plus_s4;
+      lo_by_ref_q  <= lo_by_ref_s4;
+      lo_rail_ok_q <= lo_by_ref_s4 && !lo_floor_s4;
+      lo_held_q    <= (lo_mode_s4 == MODE_LIMIT) || lo_floor_s4;
+      lo_same_q    <= lo_same_s4;
+      lo_dist_q    <= lo_dist_s4;
+      lo_part_q    <= joint_d && lo_part_d;
+      lo_mode_q    <= lo_mode_s4;
+      prb_value    <= plus_s4;
+      by_ref_q     <= by_ref_s4;
+      rail_ok_q    <= by_ref_s4 && !floor_s4;
+      held_q       <= (mode_s4 == MODE_LIMIT) || floor_s4;
+      same_q       <= same_s4;
+      dist_q       <= dist_s4;
+      part_q       <= part_d;
+      mode_q       <= mode_s4;
+      par_q        <= sel_q;
     end else if (set_minus) begin
       lo_value_q <= lo_minus_s4;
       prb_value  <= minus_s4;
@@ -579,6 +595,8 @@ module pk_dft_lane #(
   // of decide and the lower threshold's one clock later. One-sided votes
   // meet the reference with twice the pair's dead band, because they weigh
   // twice the bursts, and a one-sided sum with no reference casts no vote.
+  // A setting at the floor casts no vote toward its end. The gate is a flop
+  // set with the probe, so it adds nothing behind the compares.
   wire [REF_W-1:0] ref_sel = ref_q[REF_W*par_q+:REF_W];
   wire [REF_W-1:0] ref_lo = ref_q[REF_W*PAR_THL+:REF_W];
   wire [REF_W-1:0] both_sum = {1'b0, sum_plus_q} + {1'b0, sum_minus_q};
@@ -588,6 +606,7 @@ module pk_dft_lane #(
   function automatic [1:0] vote_of;
     input [2:0] mode;
     input by_ref;
+    input rail_ok;
     input [SUM_W-1:0] plus;
     input [SUM_W-1:0] minus;
     input [REF_W-1:0] both;
@@ -608,16 +627,18 @@ module pk_dft_lane #(
       case (mode)
         MODE_PAIR:    vote_of = {{1'b0, minus} > plus_dead, {1'b0, plus} > minus_dead};
         // Errors at the lower side mean the eye has moved up
-        MODE_EDGE_LO: vote_of = by_ref ? {more_than_ref, less_than_ref} : 2'b00;
-        MODE_EDGE_HI: vote_of = by_ref ? {less_than_ref, more_than_ref} : 2'b00;
+        MODE_EDGE_LO: vote_of = {rail_ok && more_than_ref, by_ref && less_than_ref};
+        MODE_EDGE_HI: vote_of = {by_ref && less_than_ref, rail_ok && more_than_ref};
         default:      vote_of = 2'b00;
       endcase
     end
   endfunction
 
-  wire [1:0] vote = vote_of(mode_q, by_ref_q, sum_plus_q, sum_minus_q, both_sum, ref_sel);
+  wire [1:0] vote = vote_of(
+      mode_q, by_ref_q, rail_ok_q, sum_plus_q, sum_minus_q, both_sum, ref_sel
+  );
   wire [1:0] lo_vote = vote_of(
-      lo_mode_q, lo_by_ref_q, lo_sum_plus_q, lo_sum_minus_q, lo_both_sum, ref_lo
+      lo_mode_q, lo_by_ref_q, lo_rail_ok_q, lo_sum_plus_q, lo_sum_minus_q, lo_both_sum, ref_lo
   );
 
   reg vote_up_q;
@@ -644,6 +665,7 @@ module pk_dft_lane #(
   wire [      1:0] d_par = decide_lo_q ? PAR_THL : par_q;
   wire [      2:0] d_mode = decide_lo_q ? lo_mode_q : mode_q;
   wire             d_part = decide_lo_q ? lo_part_q : part_q;
+  wire             d_held = decide_lo_q ? lo_held_q : held_q;
   wire             d_up_ok = decide_lo_q ? lo_up_ok_q : up_ok_q;
   wire             d_down_ok = decide_lo_q ? lo_down_ok_q : down_ok_q;
   wire [   VW-1:0] d_up = decide_lo_q ? {{(VW - PK_DAC_W) {1'b0}}, lo_up_q} : up_q;
@@ -711,7 +733,7 @@ module pk_dft_lane #(
   wire clamped = (step_up && !d_up_ok) || (step_down && !d_down_ok);
   wire moves = (step_up && d_up_ok) || (step_down && d_down_ok);
   wire [VW-1:0] target = step_up ? d_up : d_down;
-  wire at_limit = decision && d_part && (d_mode == MODE_LIMIT);
+  wire at_limit = decision && d_part && d_held;
 
   // A pair off the centre by e sums the errors at D + e and D - e, which
   // grow steeply with e, so only a pair that casts no vote feeds the
@@ -783,8 +805,10 @@ module pk_dft_lane #(
         acc_q[ACC_W*d_par+:ACC_W] <= (step_up || step_down) ? ACC_ZERO : acc_next;
       end
 
-      if (decision && d_part) begin
-        limit_q[d_par] <= d_mode == MODE_LIMIT;
+      // A setting at the floor may step back from its end, so its limit
+      // bit is kept until reset
+      if (at_limit) begin
+        limit_q[d_par] <= 1'b1;
       end
 
       // Reference for one-sided votes, averaged over the quiet pairs at the

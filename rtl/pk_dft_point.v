@@ -32,6 +32,7 @@ module pk_dft_point #(
     output reg [VW-1:0] minus_s4,
     output reg [VW-1:0] dist_s4,
     output reg          by_ref_s4,
+    output reg          floor_s4,
     output reg          same_s4,
     output reg          up_ok_s5,
     output reg          down_ok_s5,
@@ -209,7 +210,8 @@ module pk_dft_point #(
   wire [DW-1:0] range_d = {{(DW - 8) {1'b0}}, cfg_trk_range};
 
   reg           ok_s3;
-  reg           near_s3;
+  reg           near_hi_s3;
+  reg           near_lo_s3;
   reg           clip_hi_s3;
   reg           clip_lo_s3;
   reg  [VW-1:0] plus_s3;
@@ -225,7 +227,8 @@ module pk_dft_point #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ok_s3        <= 1'b0;
-      near_s3      <= 1'b0;
+      near_hi_s3   <= 1'b0;
+      near_lo_s3   <= 1'b0;
       clip_hi_s3   <= 1'b0;
       clip_lo_s3   <= 1'b0;
       plus_s3      <= {VW{1'b0}};
@@ -239,7 +242,8 @@ module pk_dft_point #(
       bound_hi_s3  <= {DW{1'b0}};
     end else begin
       ok_s3        <= has_s2 && !bad_s2 && dist_pos;
-      near_s3      <= (room_hi_s2 < floor_v) || (value_s1 < floor_v);
+      near_hi_s3   <= room_hi_s2 < floor_v;
+      near_lo_s3   <= value_s1 < floor_v;
       clip_hi_s3   <= room_d < dist_s2;
       clip_lo_s3   <= value_d < dist_s2;
       plus_s3      <= value_s1 + dist_v;
@@ -262,7 +266,11 @@ module pk_dft_point #(
   // it. With no reference, or one whose distance does not fit that side,
   // both points go to the other side's D and the sum becomes the reference.
   // A lane that is still seeking its reference places them at the seek
-  // distance instead, where that lies past D and fits.
+  // distance instead, where that lies past D and fits. A setting closer
+  // than D_FLOOR to an end is probed on its inward side alone and flagged,
+  // and the lane then counts only votes away from that end.
+  wire          shut_hi = clip_hi_s3 || near_hi_s3;
+  wire          shut_lo = clip_lo_s3 || near_lo_s3;
   wire          lo_fits = !ref_minus_s3[SW-1];
   wire          hi_fits = ref_plus_s3 <= {1'b0, max_s3};
   wire          at_ref_lo = (ref_ok_s3 || seek_s3) && lo_fits;
@@ -282,15 +290,15 @@ module pk_dft_point #(
     at_ref_d = 1'b0;
     if (!ok_s3) begin
       mode_d = MODE_NONE;
-    end else if (near_s3 || (clip_hi_s3 && clip_lo_s3)) begin
+    end else if (shut_hi && shut_lo) begin
       mode_d = MODE_LIMIT;
-    end else if (clip_hi_s3) begin
+    end else if (shut_hi) begin
       mode_d   = MODE_EDGE_LO;
       by_ref_d = at_ref_lo && ref_ok_s3;
       at_ref_d = at_ref_lo;
       plus_d   = at_ref_lo ? ref_minus_s3[VW-1:0] : minus_s3;
       minus_d  = plus_d;
-    end else if (clip_lo_s3) begin
+    end else if (shut_lo) begin
       mode_d   = MODE_EDGE_HI;
       by_ref_d = at_ref_hi && ref_ok_s3;
       at_ref_d = at_ref_hi;
@@ -311,6 +319,7 @@ module pk_dft_point #(
       minus_s4    <= {VW{1'b0}};
       dist_s4     <= {VW{1'b0}};
       by_ref_s4   <= 1'b0;
+      floor_s4    <= 1'b0;
       same_s4     <= 1'b0;
       bound_lo_s4 <= {VW{1'b0}};
       bound_hi_s4 <= {VW{1'b0}};
@@ -320,6 +329,7 @@ module pk_dft_point #(
       minus_s4    <= minus_d;
       dist_s4     <= at_ref_d ? ref_dist : dist_v;
       by_ref_s4   <= by_ref_d;
+      floor_s4    <= ok_s3 && (near_hi_s3 || near_lo_s3);
       same_s4     <= ref_ok && (ref_dist == dist_v);
       bound_lo_s4 <= bound_neg_s3 ? {VW{1'b0}} : bound_lo_s3;
       bound_hi_s4 <= (bound_hi_s3 > max_d) ? max_s3 : bound_hi_s3[VW-1:0];

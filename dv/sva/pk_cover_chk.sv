@@ -142,6 +142,7 @@ module pk_cover_lane_chk (
     input logic       decide,
     input logic       part_q,
     input logic [2:0] mode_q,
+    input logic       held_q,
     input logic [1:0] par_q,
     input logic       rollback
 );
@@ -152,7 +153,6 @@ module pk_cover_lane_chk (
   default disable iff (!rst_n);
 
   // Probe modes and parameters as the lane numbers them
-  localparam logic [2:0] MODE_LIMIT = 3'd1;
   localparam logic [2:0] MODE_EDGE_LO = 3'd3;
   localparam logic [2:0] MODE_EDGE_HI = 3'd4;
   localparam logic [1:0] PAR_THU = 2'd1;
@@ -164,8 +164,8 @@ module pk_cover_lane_chk (
   // A side nearer its range end than the probe distance is not probed
   c_probe_clip : cover property (decided && (mode_q == MODE_EDGE_LO || mode_q == MODE_EDGE_HI));
 
-  // A threshold driven to the end of its DAC range holds at the limit
-  c_threshold_range_end : cover property (decided && mode_q == MODE_LIMIT && threshold);
+  // A threshold driven to the end of its DAC range is flagged at the limit
+  c_threshold_range_end : cover property (decided && held_q && threshold);
 
   c_rollback : cover property (rollback);
 
@@ -177,6 +177,7 @@ bind pk_dft_lane pk_cover_lane_chk u_pk_cover_lane_chk (
     .decide  (decide),
     .part_q  (part_q),
     .mode_q  (mode_q),
+    .held_q  (held_q),
     .par_q   (par_q),
     .rollback(rollback)
 );

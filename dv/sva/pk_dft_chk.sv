@@ -383,9 +383,11 @@ module pk_dft_lane_chk (
     input logic        ref_hold,
     input logic [ 2:0] mode,
     input logic        by_ref,
+    input logic        held,
     input logic [ 1:0] vote,
     input logic [ 2:0] lo_mode,
     input logic        lo_by_ref,
+    input logic        lo_held,
     input logic [ 1:0] lo_vote,
     input logic        ref_load,
     input logic        seek_load,
@@ -450,6 +452,16 @@ module pk_dft_lane_chk (
       (lo_mode == PK_DFT_MODE_EDGE_LO || lo_mode == PK_DFT_MODE_EDGE_HI) && !lo_by_ref
       |-> lo_vote == 2'b00);
 
+  // A setting closer than D_FLOOR to an end is probed on its inward side and
+  // never voted toward that end
+  a_floor_top: assert property (held && mode == PK_DFT_MODE_EDGE_LO |-> !vote[1]);
+
+  a_floor_bottom: assert property (held && mode == PK_DFT_MODE_EDGE_HI |-> !vote[0]);
+
+  a_lo_floor_top: assert property (lo_held && lo_mode == PK_DFT_MODE_EDGE_LO |-> !lo_vote[1]);
+
+  a_lo_floor_bottom: assert property (lo_held && lo_mode == PK_DFT_MODE_EDGE_HI |-> !lo_vote[0]);
+
   // A reference taken from a one-sided sum exceeds twice the dead band, so
   // a later sum can vote away from the rail against it. A smaller first sum
   // drops the reference of its parameter and starts or continues the seek.
@@ -492,9 +504,11 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .ref_hold    (ref_hold),
     .mode        (mode_q),
     .by_ref      (by_ref_q),
+    .held        (held_q),
     .vote        (vote),
     .lo_mode     (lo_mode_q),
     .lo_by_ref   (lo_by_ref_q),
+    .lo_held     (lo_held_q),
     .lo_vote     (lo_vote),
     .ref_load    (ref_load),
     .seek_load   (seek_load),
@@ -551,7 +565,8 @@ module pk_dft_point_chk #(
     input logic [VW-1:0] plus_s3,
     input logic [VW-1:0] minus_s3,
     input logic [VW-1:0] plus_d,
-    input logic [VW-1:0] minus_d
+    input logic [VW-1:0] minus_d,
+    input logic          floor_s4
 );
 
 `include "pk_defs.vh"
@@ -642,10 +657,16 @@ module pk_dft_point_chk #(
     steady && cut_lo && !cut_hi && value <= high && mode_d == PK_DFT_MODE_EDGE_HI && !by_ref_d
     |-> int'(minus_d) >= high + margin);
 
-  // A setting on its range end is held at the limit unless D_FLOOR is zero
-  a_limit_at_end: assert property (
-    steady && (mode_d != PK_DFT_MODE_NONE) && (cfg_trk_floor != 4'd0) &&
-    (value == 0 || value == range_end) |-> mode_d == PK_DFT_MODE_LIMIT);
+  // A setting on its range end is flagged at the limit unless D_FLOOR is
+  // zero, and only its inward side is probed
+  wire at_end = steady && (mode_d != PK_DFT_MODE_NONE) && (cfg_trk_floor != 4'd0) &&
+      (value == 0 || value == range_end);
+
+  a_limit_at_end: assert property (at_end |=> floor_s4);
+
+  a_inward_at_end: assert property (
+    at_end |-> mode_d == PK_DFT_MODE_LIMIT ||
+               mode_d == ((value == 0) ? PK_DFT_MODE_EDGE_HI : PK_DFT_MODE_EDGE_LO));
 
   a_pair_plus_above: assert property (
     settled && mode_d == PK_DFT_MODE_PAIR |-> plus_s3 > value_s1);
@@ -686,7 +707,8 @@ bind pk_dft_point pk_dft_point_chk #(
     .plus_s3       (plus_s3),
     .minus_s3      (minus_s3),
     .plus_d        (plus_d),
-    .minus_d       (minus_d)
+    .minus_d       (minus_d),
+    .floor_s4      (floor_s4)
 );
 
 // ============================================================================
