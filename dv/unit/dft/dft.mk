@@ -37,15 +37,16 @@ dft-model-ends: $(DFT_BIN)
 # Upper eyes centred at 123.5 and lower eyes at 4.5, so the sweep stops at
 # the DAC ends, restored at their centres and drifting into the ends. The
 # run fails when a threshold strays more than three codes from its centre
-# clipped to 0..127, or a threshold whose centre passed an end is not held
-# at the limit. DFT_ARGS=release=24 sizes D from the cut width and takes any
-# first one-sided sum as the reference, as release 1.0 did.
+# clipped to 0..127, or a threshold whose centre passed an end has no limit
+# flag. DFT_ARGS=release=24 sizes D from the cut width and takes any first
+# one-sided sum as the reference, as release 1.0 did.
 dft-model-cut: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=150000 noise=1.66 cut=1 $(DFT_ARGS)
 
 # The same eyes drifting from the DAC ends toward mid-range, judged as
 # dft-model-cut. DFT_ARGS=release=16 takes any first one-sided sum as the
-# reference, as release 1.0 did, and DFT_ARGS=release=32 sizes D of a
-# parameter with a cut edge from its edges while it holds a reference.
+# reference, as release 1.0 did, DFT_ARGS=release=32 sizes D of a parameter
+# with a cut edge from its edges while it holds a reference, and
+# DFT_ARGS=release=64 holds a setting closer than D_FLOOR to its end.
 dft-model-cut-inward: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=150000 noise=1.66 cut=1 inward=1 $(DFT_ARGS)

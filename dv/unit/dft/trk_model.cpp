@@ -2,6 +2,7 @@
 // trk_model.cpp : drift tracker estimator against a statistical channel
 // ============================================================================
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -151,12 +152,15 @@ struct Config {
 // one-sided sum became the reference whatever its size. kCutKeep alone
 // sizes D of a parameter with a cut edge from its edges even while it holds
 // a reference, as the lanes did before they kept the reference's distance.
-constexpr int kAllPairs = 1;
-constexpr int kEdgeVote = 2;
-constexpr int kClear    = 4;
-constexpr int kCutHalf  = 8;
-constexpr int kAnyFirst = 16;
-constexpr int kCutKeep  = 32;
+// kFloorHold holds a setting closer than D_FLOOR to its end, as the lanes
+// did before they probed its inward side.
+constexpr int kAllPairs  = 1;
+constexpr int kEdgeVote  = 2;
+constexpr int kClear     = 4;
+constexpr int kCutHalf   = 8;
+constexpr int kAnyFirst  = 16;
+constexpr int kCutKeep   = 32;
+constexpr int kFloorHold = 64;
 
 struct Lane {
   double centre[4];   // analytic centre, codes
@@ -171,7 +175,7 @@ struct Lane {
   bool   ref_ok[4];
   bool   seek[4];       // first sums too small so far
   int    seek_d[4];     // distance of the next first sum
-  bool   limit[4];      // last probe held at the floor
+  bool   limit[4];      // limit flag
   bool   tx = true;
 };
 
@@ -185,8 +189,10 @@ struct Stats {
   long   one_sided = 0;    // samples of those
   double edge_worst = 0.0; // their largest error
   double cut_worst  = 0.0; // largest threshold error against the clipped centre
+  int    cut_over   = 0;   // thresholds over the limit at some sample
+  int    cut_count  = 0;   // thresholds judged
   int    past_end   = 0;   // thresholds whose centre ended past a range end
-  int    held       = 0;   // of those, the ones at the limit at the end
+  int    held       = 0;   // of those, the ones with the limit flag at the end
 };
 
 class Model {
@@ -355,19 +361,25 @@ int Model::reach(const Lane& l, int par) const {
 }
 
 // One probe and its sign-sign step. A side closer to its range end than D
-// is not probed, and closer than D_FLOOR the accumulator holds.
+// is not probed. Closer than D_FLOOR to an end, only the inward side is
+// probed and only a vote away from that end counts, so the setting can
+// still follow an eye that moves back. The limit flag, once set, stays.
 void Model::probe(Lane& l, int par) {
   int d = reach(l, par);
   if (d <= 0) return;
-  int room_hi = kMax[par] - l.live[par];
-  int room_lo = l.live[par];
-  bool clip_hi = room_hi < d;
-  bool clip_lo = room_lo < d;
-  l.limit[par] = room_hi < c_.floor || room_lo < c_.floor || (clip_hi && clip_lo);
-  if (l.limit[par]) return;
+  int  room_hi = kMax[par] - l.live[par];
+  int  room_lo = l.live[par];
+  bool near_hi = room_hi < c_.floor;
+  bool near_lo = room_lo < c_.floor;
+  bool clip_hi = room_hi < d || near_hi;
+  bool clip_lo = room_lo < d || near_lo;
+  l.limit[par] = l.limit[par] || near_hi || near_lo || (clip_hi && clip_lo);
+  if (clip_hi && clip_lo) return;
+  if ((near_hi || near_lo) && (c_.release & kFloorHold)) return;
   int vote = clip_hi ? vote_one_sided(l, par, d, 1)
            : clip_lo ? vote_one_sided(l, par, d, -1)
                      : vote_pair(l, par, d);
+  if ((near_hi && vote > 0) || (near_lo && vote < 0)) vote = 0;
   l.acc[par] += vote;
   if (l.acc[par] >= c_.hyst) {
     l.shadow[par] = l.live[par] + 1;
@@ -381,6 +393,7 @@ void Model::probe(Lane& l, int par) {
 Stats Model::run() {
   Stats stats;
   std::vector<Lane> lanes(18);
+  std::vector<std::array<bool, 4>> over(18, {false, false, false, false});
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   for (int i = 0; i < 18; ++i) {
     Lane& l = lanes[i];
@@ -605,8 +618,11 @@ Stats Model::run() {
           // centre lies within D of a range end
           if (p != kUp && p != kLo) continue;
           double clipped = std::min(double(kMax[p]), std::max(0.0, l.centre[p]));
-          if (t >= c_.settle)
-            stats.cut_worst = std::max(stats.cut_worst, std::fabs(l.live[p] - clipped));
+          double off     = std::fabs(l.live[p] - clipped);
+          if (t >= c_.settle) {
+            stats.cut_worst = std::max(stats.cut_worst, off);
+            if (off > c_.limit) over[&l - &lanes[0]][p] = true;
+          }
           int  d       = reach(l, p);
           bool clip_hi = kMax[p] - l.centre[p] < d;
           bool clip_lo = l.centre[p] < d;
@@ -619,9 +635,11 @@ Stats Model::run() {
       }
     }
   }
-  // A threshold whose centre has passed a range end must hold at the limit
+  // A threshold whose centre has passed a range end must be flagged at the limit
   for (const Lane& l : lanes) {
     for (int p : {kUp, kLo}) {
+      stats.cut_count++;
+      if (over[&l - &lanes[0]][p]) stats.cut_over++;
       if (l.centre[p] <= kMax[p] && l.centre[p] >= 0) continue;
       stats.past_end++;
       if (l.limit[p]) stats.held++;
@@ -677,6 +695,8 @@ int main(int argc, char** argv) {
   long   one_sided  = 0;
   double edge_worst = 0.0;
   double cut_worst  = 0.0;
+  int    cut_over   = 0;
+  int    cut_count  = 0;
   int    past_end   = 0;
   int    held       = 0;
   for (int seed = 1; seed <= c.seeds; ++seed) {
@@ -690,6 +710,8 @@ int main(int argc, char** argv) {
     one_sided += s.one_sided;
     edge_worst = std::max(edge_worst, s.edge_worst);
     cut_worst  = std::max(cut_worst, s.cut_worst);
+    cut_over += s.cut_over;
+    cut_count += s.cut_count;
     past_end += s.past_end;
     held += s.held;
   }
@@ -699,7 +721,8 @@ int main(int argc, char** argv) {
   }
   if (c.cut) {
     std::printf("thresholds against their centres clipped to the DAC range: largest error %.2f, "
-                "%d of %d past an end held at the limit\n", cut_worst, held, past_end);
+                "%d of %d over %d at some sample, %d of %d past an end flagged at the limit\n",
+                cut_worst, cut_over, cut_count, c.limit, held, past_end);
   }
   bool judge_all = !c.ends && !c.cut;
   bool pass      = (!c.ends || edge_worst <= c.limit) &&
