@@ -374,11 +374,14 @@ A side closer to its range end than D is not probed, because a symmetric clip
 would put both points inside the eye and vote nothing. Both probe points then
 go to the other side, and their sum of eight bursts is compared with a
 reference. More errors than the reference plus two move the setting toward
-the rail, and fewer than the reference less two move it away. Closer than
-D_FLOOR to either end, the accumulator holds and the limit flag is set. A
-step is posted at the end of the gap as live plus or minus one, and a step
-outside trained plus or minus RANGE or the code range is not posted and sets
-the clamp flag.
+the rail, and fewer than the reference less two move it away. A setting
+closer than D_FLOOR to an end is probed in the same way on its inward side,
+even where a pair would fit, and only a vote away from that end is counted,
+so it can follow an eye that moves back toward mid-range. Such a probe sets
+the limit flag. Where D reaches past both ends, the setting is not probed,
+its accumulator holds and the limit flag is set too. A step is posted at the
+end of the gap as live plus or minus one, and a step outside trained plus or
+minus RANGE or the code range is not posted and sets the clamp flag.
 
 The reference stands for the sum of a pair at the centre. It is the running
 average of the sums of the pairs of that lane and parameter that cast no vote
@@ -424,18 +427,28 @@ With the thresholds restored at eyes centred at codes 123.5 and 4.5, whose
 sweeps stop at the DAC ends, and drifting into the ends at one code per
 20,000 clocks (``make -f dv/unit/dft/dft.mk dft-model-cut``), the model
 keeps every threshold within 2.50 codes of its centre clipped to 0 to 127,
-and all 288 thresholds whose centre passed an end are held at the limit.
+and all 288 thresholds whose centre passed an end carry the limit flag.
 With D sized from half the cut width and any first sum taken as the
-reference, the error reaches 4.00 codes and 120 of the 288 reach the limit.
+reference, the error reaches 4.00 codes and 113 of the 288 carry the flag.
 
 When the same eyes drift from the ends toward mid-range instead (``make -f
-dv/unit/dft/dft.mk dft-model-cut-inward``), 1 of the 288 thresholds ends more
-than three codes from its centre, against 84 when any first sum becomes the
-reference. The largest error is 9.50 codes in both cases, so the run fails.
-The one left behind is an upper threshold whose reference was a low draw
-(four errors). It stepped to code 126, within D_FLOOR of the end, while its
-eye was still centred at 123.5, and a setting closer than D_FLOOR to its end
-is held.
+dv/unit/dft/dft.mk dft-model-cut-inward``), 11 of the 288 thresholds stray
+more than three codes from their centres at some sample, by 3.50 codes at
+most, so the run fails. A setting held at D_FLOOR, as before the inward probe
+(``DFT_ARGS=release=64``), leaves an upper threshold at code 126 while its
+eye moves to 116.5, 9.50 codes off, and 12 of the 288 stray over three codes.
+With any first sum taken as the reference (``DFT_ARGS=release=16``) the count
+is 89. The eleven that remain lag because a one-sided reference is the sum at
+the setting where it was taken. The restore puts that setting half a code
+toward the end, and each of the eleven holds a single first sum of three to
+six errors, low draws that move the balance of its votes up to a code and a
+half further toward the rail. The setting dithers a code either side of that
+balance and follows an eye moving away from the end up to a code late.
+
+For a read phase the one-sided sum also rises when the lane's thresholds
+lag their own drift, because an offset threshold narrows the read eye.
+Thresholds one to two codes behind their centres raise the count at the far
+point two- to threefold, which votes the read phase toward the rail.
 
 The edges come from the last training run of each step. For a lane and
 parameter whose step has not run since reset, the edges written to the EDGE
@@ -460,7 +473,10 @@ No output of the tracker depends on an input of the same clock, so a layout
 of the unit alone has no path from port to port. Each lane registers its
 clamp and limit flags (``dft_clamp``, ``dft_limit``) after the dead mask.
 A flag therefore rises one clock after the CLAMP or LIMIT event of its lane,
-and falls one clock after ``seq_lane_dead`` marks the lane dead.
+and falls one clock after ``seq_lane_dead`` marks the lane dead. The limit
+bit of a parameter is kept until reset once a probe has set it, because a
+setting at the floor can step back from its end before software reads the
+flag.
 ``dft_cmd_valid`` is not gated by ``own``, so it may still be high in the
 clock in which the sequencer takes the bus away. The sequencer takes
 commands from the owner only and ignores it, and the tracker is back in idle

@@ -599,8 +599,10 @@ four fields. A vote is the sign of the difference of two error sums and stays
 a valid estimate of the direction of the centre under any level, probe
 distance or limit. Where one side of a setting lies closer to its range end
 than D, both points are placed on the other side, and their sum votes when it
-differs from the reference of the parameter by more than two. A one-sided sum
-with no reference to meet becomes the reference only if it exceeds two.
+differs from the reference of the parameter by more than two. A setting
+closer than D_FLOOR to an end is probed on its inward side in the same way,
+and steps only away from that end. A one-sided sum with no reference to meet
+becomes the reference only if it exceeds two.
 Otherwise it casts no vote, and the next one-sided points of that parameter
 are placed one step further from the setting, past D, until a sum exceeds two.
 A setting steps only when a vote in the direction of the step brings its count
@@ -647,8 +649,8 @@ D_MARGIN    The probe distance D is sized anew. D is half the width between
             at the new D that casts no vote replaces it. No reference is
             taken from clock *a* + 4 up to the first gap started in clock
             *a* + 4 or later. The votes and references are kept.
-D_FLOOR     The limit flag is judged at the new floor from the next probe. The
-            votes and references are kept.
+D_FLOOR     The limit flag is judged at the new floor from the next probe, and
+            a flag already set stays set. The votes and references are kept.
 RANGE       No setting is moved by the change. A setting that lies outside its
             trained value plus or minus the new RANGE steps only toward that
             range, and a step away from it is not posted and sets the clamp
@@ -944,7 +946,8 @@ Offset  Name            Type  Reset     Fields
 0x0E0   LANE_PASS       RO    0         [17:0] lane passed training
 0x0E4   LANE_DEAD       RO    0         [17:0] lane dead
 0x0E8   LANE_CLAMP      RO    0         [17:0] tracker clamp flag
-0x0EC   LANE_LIMIT      RO    0         [17:0] tracker range-limit flag
+0x0EC   LANE_LIMIT      RO    0         [17:0] tracker range-limit flag, kept
+                                        until reset
 ======  ==============  ====  ========  ============================================
 
 9.3 Per-lane registers
@@ -1007,7 +1010,8 @@ Bit  Name          Cause
 4    UPD_DEADLINE  A window reached WIN_DEADLINE without a swap
 5    CLAMP         A tracker shadow step was clamped at a range limit
 6    LIMIT         At a probe, a tracked setting lay closer than D_FLOOR to an
-                   end of its range, or D reached past both ends, and is held
+                   end of its range, or D reached past both ends, for the first
+                   time since reset
 7    ALARM         A monitor alarm was raised
 8    ESCALATION    Retrain escalation stopped at RETRAIN_LIMIT
 9    EYE_DONE      An eye scan completed
