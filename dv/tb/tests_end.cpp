@@ -1104,6 +1104,446 @@ int test_track_floor_inward(const TestArgs& args) {
   return b.h.errors();
 }
 
+// ============================================================================
+// track_floor_restored
+// ============================================================================
+constexpr double  kCentreInside  = 1.0;     // codes or steps from the end to a named centre
+constexpr double  kOnCentre      = 0.01;    // restore to centre, model rounding only
+constexpr int64_t kRestoredStand = 20000;   // clocks with every eye standing
+constexpr int64_t kRestoredDrift = 140000;  // clocks of drift toward mid-range
+constexpr double  kLeastCodes    = 6.0;     // least move of a named threshold centre
+constexpr double  kLeastSteps    = 8.0;     // least move of a named phase centre
+
+// Lane 7's upper and lane 2's lower threshold, lane 5's read phase and lane
+// 11's write phase restored on eye centres one code or step inside their
+// ends, the reads gated at RL + 4
+std::vector<EndSetting> centred_floor_ends(Bench& b, int gate) {
+  Channel& ch = channel(b);
+  ch.set_noise(kEndNoise);
+  calm_offsets(b, {});
+  std::vector<EndSetting> ends = phase_ends(b, true, gate, kCentreInside);
+  ends.push_back({kUpper, 7, true});
+  ends.push_back({kLower, 2, false});
+  place_threshold(b, 7, true, kTopCode[kUpper] - kCentreInside);
+  place_threshold(b, 2, false, kCentreInside);
+
+  const int inside = static_cast<int>(kCentreInside);
+  for (EndSetting& end : ends) end.restored = end.high ? end.end() - inside : inside;
+  return ends;
+}
+
+struct RestoredFigure {
+  double   centre_start = 0.0;
+  double   worst        = 0.0;
+  int64_t  worst_at     = -1;
+  int      worst_live   = 0;
+  double   worst_centre = 0.0;
+  uint64_t over         = 0;
+  int64_t  first_over   = -1;
+  int      nearest      = 1 << 13;  // live or shadow, codes or steps from the end
+  int      farthest     = 0;        // live
+  int64_t  left_at      = -1;       // first sample with live D_FLOOR or more from the end
+  uint64_t flag_out     = 0;        // samples from then on with the lane's flag set
+  uint64_t clear_out    = 0;        // and with it clear
+};
+
+struct RestoredResult {
+  Figures                         figures;
+  Figures                         others;
+  std::vector<RestoredFigure>     named;
+  std::array<LaneLimit, kRxLanes> lanes;
+  std::array<int64_t, kRxLanes>   close_since;
+  std::array<int64_t, kRxLanes>   flag_missing;
+  std::array<std::array<int64_t, kKinds>, kRxLanes> cause_at;  // first sample with a flag cause
+  int64_t  drift_at      = -1;
+  int64_t  planned       = -1;
+  int64_t  end_at        = -1;
+  int64_t  alarm_at      = -1;
+  uint32_t alarms        = 0;
+  int64_t  irq_at        = -1;  // LIMIT first seen
+  int64_t  cleared_at    = -1;  // LIMIT written clear
+  uint32_t status_before = 0;
+  uint32_t status_after  = 0;
+  bool     pin_before    = false;
+  bool     pin_after     = false;
+  int64_t  again_at      = -1;  // LIMIT seen again after the clear
+};
+
+// Every setting of every lane against its clipped centre, and the causes of
+// a limit flag
+void sample_restored(Bench& b, RestoredResult& r, std::vector<EndSetting>& ends,
+                     const std::array<Edges, kRxLanes>& edges, int floor, int margin,
+                     const char* test) {
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    int live[kKinds], shadow[kKinds];
+    read_settings(b, lane, PK_LN_LIVE_RX, PK_LN_LIVE_TX, live);
+    read_settings(b, lane, PK_LN_SHADOW_RX, PK_LN_SHADOW_TX, shadow);
+    LaneLimit& limit = r.lanes[lane];
+    bool       close = false;
+
+    for (int kind = 0; kind < kKinds; ++kind) {
+      if (kind == kWrite && lane >= kTxLanes) continue;
+      int    top    = kTopCode[kind];
+      double centre = clipped_centre(b, kind, lane);
+      double error  = std::fabs(live[kind] - centre);
+      int    named  = named_index(ends, kind, lane);
+      record(b, r.figures, kind, lane, live[kind], centre, true, test);
+
+      if (named < 0 && error > r.others.worst[kind]) {
+        r.others.worst[kind]       = error;
+        r.others.worst_lane[kind]  = lane;
+        r.others.worst_clock[kind] = b.now();
+      }
+      if (named >= 0) {
+        EndSetting&     end = ends[named];
+        RestoredFigure& fig = r.named[named];
+        end.live            = live[kind];
+        if (error > fig.worst || fig.worst_at < 0) {
+          fig.worst        = error;
+          fig.worst_at     = b.now();
+          fig.worst_live   = live[kind];
+          fig.worst_centre = centre;
+        }
+        if (error > kTrackLimit + 1e-9) {
+          ++fig.over;
+          if (fig.first_over < 0) fig.first_over = b.now();
+        }
+        int live_gap   = end.high ? top - live[kind] : live[kind];
+        int shadow_gap = end.high ? top - shadow[kind] : shadow[kind];
+        fig.nearest    = std::min(fig.nearest, std::min(live_gap, shadow_gap));
+        fig.farthest   = std::max(fig.farthest, live_gap);
+        if (fig.left_at < 0 && live_gap >= floor) fig.left_at = b.now();
+      }
+
+      bool cause = false;
+      for (int value : {live[kind], shadow[kind]}) {
+        int gap       = std::min(value, top - value);
+        limit.nearest = std::min(limit.nearest, gap);
+        cause |= gap < floor;
+      }
+      close |= std::min(live[kind], top - live[kind]) < floor;
+      int d = probe_distance(edges[lane], kind, live[kind], margin);
+      if (live[kind] - d < 0 && live[kind] + d > top) {
+        limit.wide = true;
+        cause      = true;
+      }
+      if (cause && r.cause_at[lane][kind] < 0) r.cause_at[lane][kind] = b.now();
+    }
+
+    if (!close) r.close_since[lane] = -1;
+    else if (r.close_since[lane] < 0) r.close_since[lane] = b.now();
+  }
+  ++r.figures.samples;
+}
+
+// Flags of section 9.5, read after the settings. A named lane is probed
+// within D_FLOOR of its end from the restore on, and its flag is kept once
+// its setting has stepped out of the floor.
+void read_restored_flags(Bench& b, RestoredResult& r, const std::vector<EndSetting>& ends,
+                         int64_t first) {
+  uint32_t flags = apb(b).rd(PK_REG_LANE_LIMIT);
+  uint32_t named = lane_mask(ends);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    LaneLimit& limit = r.lanes[lane];
+    bool       set   = (flags >> lane) & 1u;
+    if (set && limit.flag_seen < 0) {
+      limit.flag_seen = b.now();
+      limit.caused    = false;
+      for (int kind = 0; kind < kKinds; ++kind) limit.caused |= r.cause_at[lane][kind] >= 0;
+    }
+    if (!set && limit.flag_seen >= 0 && limit.flag_lost < 0) limit.flag_lost = b.now();
+
+    bool due = (((named >> lane) & 1u) && b.now() - first >= kFlagWait) ||
+               (r.close_since[lane] >= 0 && b.now() - r.close_since[lane] >= kFlagWait);
+    if (due && !set && r.flag_missing[lane] < 0) r.flag_missing[lane] = b.now();
+  }
+
+  for (size_t i = 0; i < ends.size(); ++i) {
+    RestoredFigure& fig = r.named[i];
+    if (fig.left_at < 0) continue;
+    if ((flags >> ends[i].lane) & 1u) ++fig.flag_out;
+    else ++fig.clear_out;
+  }
+}
+
+// LIMIT marks the first limit probe of a setting since reset. Once every
+// named lane is flagged it is cleared, with LIMIT alone driving irq, and the
+// later probes inside the floor must not raise it again.
+void clear_limit(Bench& b, RestoredResult& r) {
+  r.status_before = apb(b).rd(PK_REG_IRQ_STATUS);
+  apb(b).wr(PK_REG_IRQ_ENABLE, PK_IRQ_LIMIT);
+  b.h.run(2);
+  r.pin_before = b.h.irq();
+
+  apb(b).wr(PK_REG_IRQ_STATUS, PK_IRQ_LIMIT);
+  r.cleared_at = b.now();
+  b.h.run(2);
+  r.pin_after    = b.h.irq();
+  r.status_after = apb(b).rd(PK_REG_IRQ_STATUS);
+  apb(b).wr(PK_REG_IRQ_ENABLE, kIrqAll);
+}
+
+// The eyes stand for kRestoredStand clocks and then drift toward mid-range
+// for kRestoredDrift clocks, with traffic at half the clocks and a sample
+// every 1,000 clocks and after every swap
+RestoredResult run_restored(Bench& b, std::vector<EndSetting>& ends, int floor, int margin,
+                            const char* test) {
+  RestoredResult r;
+  r.named.resize(ends.size());
+  r.close_since.fill(-1);
+  r.flag_missing.fill(-1);
+  for (std::array<int64_t, kKinds>& lane : r.cause_at) lane.fill(-1);
+
+  Controller& ctrl        = b.h.ctrl();
+  ctrl.config().occupancy = kOccupancy;
+  ctrl.config().traffic   = true;
+  channel(b).set_drift(false);
+  b.h.set_watchdog(kRestoredStand + kRestoredDrift + 200000);
+
+  std::array<Edges, kRxLanes> edges;
+  for (int lane = 0; lane < kRxLanes; ++lane) edges[lane] = read_edges(b, lane);
+  const int64_t  first = b.now();
+  const int64_t  drift = first + kRestoredStand;
+  const int64_t  last  = drift + kRestoredDrift;
+  const uint32_t named = lane_mask(ends);
+  r.planned            = last;
+
+  for (size_t i = 0; i < ends.size(); ++i) {
+    r.named[i].centre_start = raw_centre(b, ends[i].kind, ends[i].lane);
+  }
+  sample_restored(b, r, ends, edges, floor, margin, test);
+  read_restored_flags(b, r, ends, first);
+
+  while (b.now() < last) {
+    if (r.drift_at < 0 && b.now() >= drift) {
+      drift_to_ends(b, ends, -1, kRestoredDrift);
+      r.drift_at = b.now();
+    }
+    uint64_t swaps = b.h.update_swaps();
+    int64_t  next  = b.now() + kSampleEvery;
+    if (r.drift_at < 0) next = std::min(next, drift);
+    b.h.run_until([&] { return b.h.update_swaps() != swaps || b.now() >= next; },
+                  static_cast<uint64_t>(kSampleEvery));
+
+    // A retrain moves the gate and every setting, so the run stops at the
+    // alarm that requests it and the samples before it are judged
+    uint32_t irq     = apb(b).rd(PK_REG_IRQ_STATUS);
+    uint32_t retrain = (apb(b).rd(PK_REG_STATUS) >> 9) & 3u;
+    if ((irq & PK_IRQ_ALARM) || retrain != 0) {
+      r.alarm_at = b.now();
+      r.alarms   = apb(b).rd(PK_REG_ALARMS);
+      break;
+    }
+
+    sample_restored(b, r, ends, edges, floor, margin, test);
+    read_restored_flags(b, r, ends, first);
+    if (irq & PK_IRQ_LIMIT) {
+      if (r.irq_at < 0) r.irq_at = b.now();
+      if (r.cleared_at >= 0 && r.again_at < 0) r.again_at = b.now();
+    }
+
+    bool flagged = true;
+    for (int lane = 0; lane < kRxLanes; ++lane) {
+      if ((named >> lane) & 1u) flagged &= r.lanes[lane].flag_seen >= 0;
+    }
+    if (flagged && r.cleared_at < 0) clear_limit(b, r);
+  }
+  if (r.alarm_at < 0) r.end_at = b.now();
+  end_traffic(b);
+  return r;
+}
+
+void judge_restored(Bench& b, const RestoredResult& r, const std::vector<EndSetting>& ends,
+                    const Counts& before, int floor, const char* test) {
+  const Figures& f = r.figures;
+
+  // Figures
+  for (size_t i = 0; i < ends.size(); ++i) {
+    const EndSetting&     end = ends[i];
+    const RestoredFigure& fig = r.named[i];
+    b.h.note("%s: lane %d %s restored %d on centre %.2f, now %d against %.2f, %d to %d from "
+             "its end, D_FLOOR or more from clock %lld, limit flag from %lld",
+             test, end.lane, kKindName[end.kind], end.restored, fig.centre_start, end.live,
+             raw_centre(b, end.kind, end.lane), fig.nearest, fig.farthest,
+             static_cast<long long>(fig.left_at),
+             static_cast<long long>(r.lanes[end.lane].flag_seen));
+    b.h.note("%s: lane %d %s worst %.2f at clock %lld (live %d, centre %.2f), %llu samples over "
+             "%.0f from %lld",
+             test, end.lane, kKindName[end.kind], fig.worst, static_cast<long long>(fig.worst_at),
+             fig.worst_live, fig.worst_centre, static_cast<unsigned long long>(fig.over),
+             kTrackLimit, static_cast<long long>(fig.first_over));
+  }
+  for (int kind = 0; kind < kKinds; ++kind) {
+    b.h.note("%s: largest %s error %.2f (lane %d, clock %lld), %llu samples over %.0f", test,
+             kKindName[kind], f.worst[kind], f.worst_lane[kind],
+             static_cast<long long>(f.worst_clock[kind]),
+             static_cast<unsigned long long>(f.over[kind]), kTrackLimit);
+  }
+  const Figures& o = r.others;
+  b.h.note("%s: other settings within %.2f, %.2f, %.2f and %.2f (read phase lane %d clock %lld, "
+           "write phase lane %d clock %lld, upper lane %d clock %lld, lower lane %d clock %lld)",
+           test, o.worst[kRead], o.worst[kWrite], o.worst[kUpper], o.worst[kLower],
+           o.worst_lane[kRead], static_cast<long long>(o.worst_clock[kRead]),
+           o.worst_lane[kWrite], static_cast<long long>(o.worst_clock[kWrite]),
+           o.worst_lane[kUpper], static_cast<long long>(o.worst_clock[kUpper]),
+           o.worst_lane[kLower], static_cast<long long>(o.worst_clock[kLower]));
+
+  // Run length and stimulus
+  b.h.check(r.alarm_at < 0, "%s: monitor alarm or retrain by clock %lld, ALARMS 0x%05x", test,
+            static_cast<long long>(r.alarm_at), r.alarms);
+  b.h.check(r.alarm_at >= 0 || (r.drift_at >= 0 && r.end_at >= r.planned),
+            "%s: drift from %lld, run ended at %lld before clock %lld", test,
+            static_cast<long long>(r.drift_at), static_cast<long long>(r.end_at),
+            static_cast<long long>(r.planned));
+  const ChannelConfig& config = channel(b).config();
+  for (size_t i = 0; i < ends.size() && r.alarm_at < 0; ++i) {
+    const EndSetting& end    = ends[i];
+    bool              phase  = end.kind == kRead || end.kind == kWrite;
+    double            centre = raw_centre(b, end.kind, end.lane);
+    double            inward = end.high ? r.named[i].centre_start - centre
+                                        : centre - r.named[i].centre_start;
+    int64_t           period = phase ? config.timing_drift_clocks : config.threshold_drift_clocks;
+    double            planned = double(kRestoredDrift) / double(period);
+    double            least   = phase ? kLeastSteps : kLeastCodes;
+    b.h.check(inward >= least && std::fabs(inward - planned) <= 1.0,
+              "%s: lane %d %s centre moved %.2f toward mid-range, planned %.0f, at least %.0f",
+              test, end.lane, kKindName[end.kind], inward, planned, least);
+  }
+
+  // Requirement 2 from the restore on
+  for (size_t i = 0; i < ends.size(); ++i) {
+    const EndSetting&     end = ends[i];
+    const RestoredFigure& fig = r.named[i];
+    b.h.check(fig.worst_at >= 0 && fig.worst <= kTrackLimit + 1e-9,
+              "%s: lane %d %s %.2f from its clipped centre at clock %lld (live %d, centre %.2f), "
+              "%llu samples over %.0f",
+              test, end.lane, kKindName[end.kind], fig.worst,
+              static_cast<long long>(fig.worst_at), fig.worst_live, fig.worst_centre,
+              static_cast<unsigned long long>(fig.over), kTrackLimit);
+  }
+  judge_traffic(b, f, before, test);
+
+  // A setting inside the floor steps only away from its end
+  for (size_t i = 0; i < ends.size(); ++i) {
+    const EndSetting& end = ends[i];
+    b.h.check(r.named[i].nearest >= 1, "%s: lane %d %s reached its end %d from code %d", test,
+              end.lane, kKindName[end.kind], end.end(), end.restored);
+  }
+
+  // Limit flags
+  uint32_t limit_reg = apb(b).rd(PK_REG_LANE_LIMIT);
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    const LaneLimit& limit = r.lanes[lane];
+    b.h.check(r.flag_missing[lane] < 0,
+              "%s: lane %d limit flag clear at %lld with a setting closer than D_FLOOR %d to an "
+              "end for %lld clocks",
+              test, lane, static_cast<long long>(r.flag_missing[lane]), floor,
+              static_cast<long long>(kFlagWait));
+    b.h.check(limit.flag_seen < 0 || limit.caused,
+              "%s: lane %d limit flag at %lld with its settings %d or more from the ends and D "
+              "inside the range, D_FLOOR %d",
+              test, lane, static_cast<long long>(limit.flag_seen), limit.nearest, floor);
+    b.h.check(limit.flag_lost < 0,
+              "%s: lane %d limit flag set at %lld and clear at %lld with no reset", test, lane,
+              static_cast<long long>(limit.flag_seen), static_cast<long long>(limit.flag_lost));
+    uint32_t stat = apb(b).lane_rd(lane, PK_LN_LANE_STAT);
+    b.h.check(bool(stat & PK_LN_STAT_LIMIT) == bool((limit_reg >> lane) & 1u),
+              "%s: lane %d LANE_STAT 0x%03x against LANE_LIMIT 0x%05x", test, lane, stat,
+              limit_reg);
+  }
+  for (size_t i = 0; i < ends.size(); ++i) {
+    const EndSetting&     end = ends[i];
+    const RestoredFigure& fig = r.named[i];
+    b.h.note("%s: lane %d flag set at %llu and clear at %llu samples after its %s left the floor",
+             test, end.lane, static_cast<unsigned long long>(fig.flag_out),
+             static_cast<unsigned long long>(fig.clear_out), kKindName[end.kind]);
+    b.h.check(fig.left_at >= 0, "%s: lane %d %s never %d or more from its end, so its kept flag "
+              "was not seen", test, end.lane, kKindName[end.kind], floor);
+    b.h.check(fig.clear_out == 0 && ((limit_reg >> end.lane) & 1u),
+              "%s: lane %d limit flag clear at %llu samples after its %s left the floor at %lld, "
+              "LANE_LIMIT 0x%05x at the end",
+              test, end.lane, static_cast<unsigned long long>(fig.clear_out),
+              kKindName[end.kind], static_cast<long long>(fig.left_at), limit_reg);
+  }
+
+  // LIMIT interrupt. A later raise is excused only by a flag on another lane
+  // or a cause on a setting not named.
+  bool excused  = false;
+  bool new_flag = false;
+  for (int lane = 0; lane < kRxLanes; ++lane) {
+    new_flag |= r.cleared_at >= 0 && r.lanes[lane].flag_seen > r.cleared_at;
+    for (int kind = 0; kind < kKinds; ++kind) {
+      excused |= named_index(ends, kind, lane) < 0 && r.cause_at[lane][kind] >= 0;
+    }
+  }
+  excused |= new_flag;
+  uint32_t irq = apb(b).rd(PK_REG_IRQ_STATUS);
+  b.h.note("%s: LANE_LIMIT 0x%05x, LIMIT first seen at %lld, cleared at %lld, seen again at %lld, "
+           "IRQ_STATUS 0x%03x",
+           test, limit_reg, static_cast<long long>(r.irq_at), static_cast<long long>(r.cleared_at),
+           static_cast<long long>(r.again_at), irq);
+  b.h.check(r.cleared_at >= 0, "%s: the named lanes were never all flagged, LIMIT not cleared",
+            test);
+  b.h.check(r.cleared_at < 0 || ((r.status_before & PK_IRQ_LIMIT) && r.pin_before),
+            "%s: IRQ_STATUS 0x%03x, irq %d with LIMIT alone enabled and every named lane flagged",
+            test, r.status_before, r.pin_before ? 1 : 0);
+  b.h.check(r.cleared_at < 0 || (!(r.status_after & PK_IRQ_LIMIT) && !r.pin_after),
+            "%s: IRQ_STATUS 0x%03x, irq %d after LIMIT was written clear", test, r.status_after,
+            r.pin_after ? 1 : 0);
+  b.h.check(r.again_at < 0 || excused,
+            "%s: LIMIT raised again at %lld by settings already flagged since reset", test,
+            static_cast<long long>(r.again_at));
+  b.h.check(!new_flag || (irq & PK_IRQ_LIMIT),
+            "%s: IRQ_STATUS 0x%03x without LIMIT after a new limit flag", test, irq);
+  apb(b).wr(PK_REG_IRQ_ENABLE, PK_IRQ_LIMIT);
+  b.h.run(2);
+  b.h.check(b.h.irq() == bool(irq & PK_IRQ_LIMIT),
+            "%s: irq %d with LIMIT alone enabled, IRQ_STATUS 0x%03x", test, b.h.irq() ? 1 : 0,
+            irq);
+  apb(b).wr(PK_REG_IRQ_ENABLE, kIrqAll);
+
+  uint32_t proto = apb(b).rd(PK_REG_PROTO);
+  uint32_t wrong = PK_IRQ_PROTO | PK_IRQ_UPD_TIMEOUT | PK_IRQ_UPD_DEADLINE | PK_IRQ_ALARM |
+                   PK_IRQ_ESCALATION;
+  b.h.check(proto == 0 && (irq & wrong) == 0, "%s: PROTO 0x%x, IRQ_STATUS 0x%03x", test, proto,
+            irq);
+}
+
+// The four settings of track_floor_inward, restored on their eye centres
+// one code or step from the end and so inside D_FLOOR, stand and then drift
+// toward mid-range. Every setting starts on its centre, so each is judged
+// from the restore on with no settling time.
+int test_track_floor_restored(const TestArgs& args) {
+  const char*             test = "track_floor_restored";
+  Bench                   b(args);
+  const int               gate = b.h.timing().rl + 4;
+  std::vector<EndSetting> ends = centred_floor_ends(b, gate);
+  restore_with_edges(b, gate, test, ends);
+  check_cut_edges(b, ends, "restored", test);
+
+  for (const EndSetting& end : ends) {
+    int    live   = read_live(b, end.kind, end.lane);
+    double centre = raw_centre(b, end.kind, end.lane);
+    b.h.check(live == end.restored, "%s: lane %d %s live %d after the restore, written %d", test,
+              end.lane, kKindName[end.kind], live, end.restored);
+    b.h.check(std::fabs(centre - end.restored) <= kOnCentre,
+              "%s: lane %d %s centre %.3f, restored %d", test, end.lane, kKindName[end.kind],
+              centre, end.restored);
+  }
+
+  uint32_t track  = apb(b).rd(PK_REG_TRACK);
+  int      margin = static_cast<int>((track >> 4) & 0xFFu);
+  int      floor  = static_cast<int>((track >> 12) & 0xFu);
+  b.h.check(kCentreInside < floor, "%s: D_FLOOR %d does not cover a setting %.0f from its end",
+            test, floor, kCentreInside);
+
+  Counts         before = b.counts();
+  RestoredResult r      = run_restored(b, ends, floor, margin, test);
+  judge_restored(b, r, ends, before, floor, test);
+  b.h.finish();
+  return b.h.errors();
+}
+
 }  // namespace
 
 const std::vector<TestInfo>& end_tests() {
@@ -1113,6 +1553,7 @@ const std::vector<TestInfo>& end_tests() {
       {"track_end_trained", test_track_end_trained, false},
       {"track_end_inward", test_track_end_inward, false},
       {"track_floor_inward", test_track_floor_inward, false},
+      {"track_floor_restored", test_track_floor_restored, false},
   };
   return list;
 }
