@@ -708,157 +708,183 @@ the reads and writes lost, which must be zero.
 
 The tracking tests are listed in the table below.
 
-===================  ======  ================================================  =============
-Test                 Seeds   Checks                                            Covers
-===================  ======  ================================================  =============
-track_drift          1, 2,   500,000 clocks of drift and traffic at CMD_DELAY  Target 2,
-                     3       4, RL 8 and WL 2. Every setting within 3 of its   case S4
-                             centre at every sample, no read or write lost,
-                             every read with an open eye correct, at least
-                             one swap, no PROTO bit, timeout, deadline, alarm
-                             or escalation.
-track_drift_max      1       As track_drift for 200,000 clocks at CMD_DELAY    Target 2
-                             8, RL 16, WL 8 and WCRCL 8
-train_latency        1       Training and 120,000 clocks of tracking at        Targets 1
-                             CMD_DELAY 1, RL 4, WL 4, WCRCL 1, at CMD_DELAY    and 2
-                             4, RL 4, WL 1, WCRCL 1 and at CMD_DELAY 8, RL
-                             16, WL 8, WCRCL 8, each from reset. Trained
-                             settings within 2 of the centre, all lanes
-                             passed, training within 400,000 clocks, then
-                             the checks of track_drift.
-track_restore        1       Training, then every lane's live settings, the    Restore
-                             eye edges and the gate read out, reset, edges
-                             written back, restore. Edges and live settings
-                             read back as written, data written before the
-                             reset reads back, then 150,000 clocks with the
-                             checks of track_drift.
-track_range          1       One lane's upper centre starts at code 108 and    Finding 6,
-                             another lane's lower centre at code 20, and       case S5
-                             both drift one code per 20,000 clocks past the
-                             ends of the DAC range. The limit flags of these
-                             two lanes and no other, the LIMIT interrupt and
-                             ``irq``, no threshold code on the ports crossing
-                             the middle of the range, every setting within 3
-                             of its centre while the centre lies within the
-                             range, data correct while the eye is open.
-track_wrap           1       Write eyes of every other DQ lane start 4 steps   Finding 1
-                             from a TX PI wrap and drift 11 steps across it,
-                             half down and half up. Each live write phase
-                             carries into the symbol delay, and the checks
-                             of track_drift hold.
-track_gap_step       1       Shadow overrides written at clocks 0 to tRFC - 2  Finding 5
-                             of refresh gaps. No tracking request rises in a
-                             gap, and each override is requested after its
-                             gap ends and before the next REF.
-track_rl16           1       RL 16 and tRFC 160. The controller's first burst  Findings 9
-                             after each of 30 REF is a RD, and after 30 more   and 12
-                             a WR, issued at exactly tRFC. The AFE codes its
-                             samples or words meet are the settings before
-                             the REF or the live ones after it, never a
-                             probe, in gaps where those lanes were probed.
-track_flags_reset    1       Restore with one lane's upper threshold at code   Section 9.2
-                             122 and another lane's read phase 12 steps off
-                             its centre, edges on those two parameters only,
-                             D_FLOOR 15 and RANGE 0. The limit flag of the
-                             first lane, the clamp flag of the second and no
-                             other, their LANE_STAT bits and both
-                             interrupts, then a reset with both flags set.
-                             Every flag reads zero after the reset.
-rollback_read_phase  1       A read phase outside the eye swapped in alone by  Section 5.3
-                             an override, once late and once early. The
-                             first refresh gap after the swap rolls the lane
-                             back to its previous code.
-reset_after_swap     1       Reset and restore, once with no swap pending and  Section 5.3
-                             once right after an unverified swap. The first
-                             two gaps after each restore are of one kind and
-                             their first tracker burst meets a probe point.
-tracker_fifo         1       60,000 clocks of tracking under traffic. No RDTR  Section 5.7
-                             of the tracker finds the training FIFO empty,
-                             and the tracker writes training bursts.
-track_retrain_hold   1, 2    CMD_DELAY 8, RL 16, WL 8, WCRCL 8. Every channel  Section 5.4
-                             centre moved at once, one hold cycle watched,
-                             then TRAIN_START after the second (seed 1) or
-                             first (seed 2) holding gap. No tracking request
-                             and shadow equal to live for four gaps after
-                             the hand-back, then 60,000 clocks of reversed
-                             drift with the checks of track_drift.
-track_config_change  1, 2,   300,000 clocks of drift and traffic as in         Target 2,
-                     3       track_drift while TRACK is rewritten before,      section 9.2
-                             inside, just after and between refresh gaps in
-                             turn. HYSTERESIS is held at 7 for 12 gaps and
-                             set back to 2, then raised and lowered between
-                             0 and 7, D_MARGIN moved between 3 and 5,
-                             D_FLOOR between 0 and 8 and RANGE between 36 and
-                             255, and ENABLE cleared for at most 2,048
-                             clocks. The AFE codes within 3 of the centre in
-                             every clock outside the gaps, the live settings
-                             at every sample and after every swap, then the
-                             checks of track_drift. From the raise to 7
-                             until 16 gaps after the return to 2 the lag is
-                             not judged, and no step may leave a setting over
-                             3 from its centre and further from it.
-track_range_end      1       Restore with lane 7's upper eye centred at code   Target 2,
-                             123.5 and lane 2's lower eye at 4.5 (slicer       case S5,
-                             offsets of 35.5 codes, noise 1.66 LSB), edges     section 9.5
-                             cut at the range ends, TRACK at its reset value
-                             and traffic at 50%. Both centres drift until
-                             they are a code past the ends, and 8,192 clocks
-                             more. Every setting within 3 of its centre
-                             clipped to the range at every sample and swap,
-                             no read or write lost or wrong, the limit flags
-                             of these two lanes and no other, LIMIT and
-                             ``irq``.
-track_end_phase      1, 2    As track_range_end for lane 5's read eye and      Target 2,
-                             lane 11's write eye, each centred 4.5 steps from  case S5,
-                             an end of its range. Seed 1 takes the ends at     section 9.5
-                             phase 0 with the gate at RL + 6 and the receive
-                             skew of every other lane at 1 to 3.5 UI. Seed 2
-                             takes the ends at 5,183 and 1,023 with the gate
-                             at RL + 4 and the other skews at -3.5 to -1 UI.
-track_end_trained    1       The channel of track_range_end brought up by      Target 2,
-                             training, whose sweeps stop at codes 127 and 0.   case S5,
-                             Every lane passes, then the checks of             section 9.5
-                             track_range_end.
-track_end_inward     1, 2    Restores as track_range_end and track_end_phase,  Target 2,
-                             then drifts every cut-eye centre back toward the  case S5,
-                             middle of its range until it has moved 10 codes   section 9.5
-                             or steps. Seed 1 takes both thresholds of
-                             track_range_end and the phases at 5,183 and
-                             1,023 (gate RL + 4), seed 2 the phases at 0
-                             (gate RL + 6). Every setting within 3 of its
-                             centre clipped to the range, no read or write
-                             lost or wrong, and no monitor alarm. A limit
-                             flag is allowed only on a lane with a live or
-                             shadow setting closer than D_FLOOR to an end, or
-                             with D past both ends by the D_MARGIN rule, and
-                             once set it stays set, because only a reset
-                             clears it. LANE_STAT bit 9 equals the lane's
-                             LANE_LIMIT bit, and LIMIT is in IRQ_STATUS
-                             exactly when a flag was raised.
-track_floor_inward   1, 2    Restore with lane 7's upper threshold at code     Target 2,
-                             126, lane 2's lower at code 1, lane 5's read      case S5,
-                             phase at 5,182 and lane 11's write phase at       section 9.5
-                             1,022, each 5 from its eye centre (121, 6, 5,177
-                             and 1,017, noise 1.66 LSB, gate RL + 4), sweep
-                             edges cut at the range ends and TRACK at its
-                             reset value. The eyes stand for 60,000 clocks
-                             and then drift toward mid-range for 80,000
-                             clocks under traffic at 50%. Every other setting
-                             within 3 of its centre from the restore on, and
-                             every named one from two drift periods of its
-                             kind after it (20,000 clocks for a phase, 40,000
-                             for a threshold), the time in which a tracker
-                             that only keeps pace with the drift of section
-                             5.1 closes the 2 steps or codes to the limit. The
-                             limit flags of the named lanes within 8,192
-                             clocks of the restore, and of any lane whose
-                             live setting stays closer than D_FLOOR to an end
-                             for that long, no flag without a cause as in
-                             track_end_inward and none cleared, LANE_STAT bit
-                             9, LIMIT and ``irq``. No read or write lost or
-                             wrong and no monitor alarm. The worst distance
-                             of each named setting is printed with its clock.
-===================  ======  ================================================  =============
+====================  ======  ================================================  =============
+Test                  Seeds   Checks                                            Covers
+====================  ======  ================================================  =============
+track_drift           1, 2,   500,000 clocks of drift and traffic at CMD_DELAY  Target 2,
+                      3       4, RL 8 and WL 2. Every setting within 3 of its   case S4
+                              centre at every sample, no read or write lost,
+                              every read with an open eye correct, at least
+                              one swap, no PROTO bit, timeout, deadline, alarm
+                              or escalation.
+track_drift_max       1       As track_drift for 200,000 clocks at CMD_DELAY    Target 2
+                              8, RL 16, WL 8 and WCRCL 8
+train_latency         1       Training and 120,000 clocks of tracking at        Targets 1
+                              CMD_DELAY 1, RL 4, WL 4, WCRCL 1, at CMD_DELAY    and 2
+                              4, RL 4, WL 1, WCRCL 1 and at CMD_DELAY 8, RL
+                              16, WL 8, WCRCL 8, each from reset. Trained
+                              settings within 2 of the centre, all lanes
+                              passed, training within 400,000 clocks, then
+                              the checks of track_drift.
+track_restore         1       Training, then every lane's live settings, the    Restore
+                              eye edges and the gate read out, reset, edges
+                              written back, restore. Edges and live settings
+                              read back as written, data written before the
+                              reset reads back, then 150,000 clocks with the
+                              checks of track_drift.
+track_range           1       One lane's upper centre starts at code 108 and    Finding 6,
+                              another lane's lower centre at code 20, and       case S5
+                              both drift one code per 20,000 clocks past the
+                              ends of the DAC range. The limit flags of these
+                              two lanes and no other, the LIMIT interrupt and
+                              ``irq``, no threshold code on the ports crossing
+                              the middle of the range, every setting within 3
+                              of its centre while the centre lies within the
+                              range, data correct while the eye is open.
+track_wrap            1       Write eyes of every other DQ lane start 4 steps   Finding 1
+                              from a TX PI wrap and drift 11 steps across it,
+                              half down and half up. Each live write phase
+                              carries into the symbol delay, and the checks
+                              of track_drift hold.
+track_gap_step        1       Shadow overrides written at clocks 0 to tRFC - 2  Finding 5
+                              of refresh gaps. No tracking request rises in a
+                              gap, and each override is requested after its
+                              gap ends and before the next REF.
+track_rl16            1       RL 16 and tRFC 160. The controller's first burst  Findings 9
+                              after each of 30 REF is a RD, and after 30 more   and 12
+                              a WR, issued at exactly tRFC. The AFE codes its
+                              samples or words meet are the settings before
+                              the REF or the live ones after it, never a
+                              probe, in gaps where those lanes were probed.
+track_flags_reset     1       Restore with one lane's upper threshold at code   Section 9.2
+                              122 and another lane's read phase 12 steps off
+                              its centre, edges on those two parameters only,
+                              D_FLOOR 15 and RANGE 0. The limit flag of the
+                              first lane, the clamp flag of the second and no
+                              other, their LANE_STAT bits and both
+                              interrupts, then a reset with both flags set.
+                              Every flag reads zero after the reset.
+rollback_read_phase   1       A read phase outside the eye swapped in alone by  Section 5.3
+                              an override, once late and once early. The
+                              first refresh gap after the swap rolls the lane
+                              back to its previous code.
+reset_after_swap      1       Reset and restore, once with no swap pending and  Section 5.3
+                              once right after an unverified swap. The first
+                              two gaps after each restore are of one kind and
+                              their first tracker burst meets a probe point.
+tracker_fifo          1       60,000 clocks of tracking under traffic. No RDTR  Section 5.7
+                              of the tracker finds the training FIFO empty,
+                              and the tracker writes training bursts.
+track_retrain_hold    1, 2    CMD_DELAY 8, RL 16, WL 8, WCRCL 8. Every channel  Section 5.4
+                              centre moved at once, one hold cycle watched,
+                              then TRAIN_START after the second (seed 1) or
+                              first (seed 2) holding gap. No tracking request
+                              and shadow equal to live for four gaps after
+                              the hand-back, then 60,000 clocks of reversed
+                              drift with the checks of track_drift.
+track_config_change   1, 2,   300,000 clocks of drift and traffic as in         Target 2,
+                      3       track_drift while TRACK is rewritten before,      section 9.2
+                              inside, just after and between refresh gaps in
+                              turn. HYSTERESIS is held at 7 for 12 gaps and
+                              set back to 2, then raised and lowered between
+                              0 and 7, D_MARGIN moved between 3 and 5,
+                              D_FLOOR between 0 and 8 and RANGE between 36 and
+                              255, and ENABLE cleared for at most 2,048
+                              clocks. The AFE codes within 3 of the centre in
+                              every clock outside the gaps, the live settings
+                              at every sample and after every swap, then the
+                              checks of track_drift. From the raise to 7
+                              until 16 gaps after the return to 2 the lag is
+                              not judged, and no step may leave a setting over
+                              3 from its centre and further from it.
+track_range_end       1       Restore with lane 7's upper eye centred at code   Target 2,
+                              123.5 and lane 2's lower eye at 4.5 (slicer       case S5,
+                              offsets of 35.5 codes, noise 1.66 LSB), edges     section 9.5
+                              cut at the range ends, TRACK at its reset value
+                              and traffic at 50%. Both centres drift until
+                              they are a code past the ends, and 8,192 clocks
+                              more. Every setting within 3 of its centre
+                              clipped to the range at every sample and swap,
+                              no read or write lost or wrong, the limit flags
+                              of these two lanes and no other, LIMIT and
+                              ``irq``.
+track_end_phase       1, 2    As track_range_end for lane 5's read eye and      Target 2,
+                              lane 11's write eye, each centred 4.5 steps from  case S5,
+                              an end of its range. Seed 1 takes the ends at     section 9.5
+                              phase 0 with the gate at RL + 6 and the receive
+                              skew of every other lane at 1 to 3.5 UI. Seed 2
+                              takes the ends at 5,183 and 1,023 with the gate
+                              at RL + 4 and the other skews at -3.5 to -1 UI.
+track_end_trained     1       The channel of track_range_end brought up by      Target 2,
+                              training, whose sweeps stop at codes 127 and 0.   case S5,
+                              Every lane passes, then the checks of             section 9.5
+                              track_range_end.
+track_end_inward      1, 2    Restores as track_range_end and track_end_phase,  Target 2,
+                              then drifts every cut-eye centre back toward the  case S5,
+                              middle of its range until it has moved 10 codes   section 9.5
+                              or steps. Seed 1 takes both thresholds of
+                              track_range_end and the phases at 5,183 and
+                              1,023 (gate RL + 4), seed 2 the phases at 0
+                              (gate RL + 6). Every setting within 3 of its
+                              centre clipped to the range, no read or write
+                              lost or wrong, and no monitor alarm. A limit
+                              flag is allowed only on a lane with a live or
+                              shadow setting closer than D_FLOOR to an end, or
+                              with D past both ends by the D_MARGIN rule, and
+                              once set it stays set, because only a reset
+                              clears it. LANE_STAT bit 9 equals the lane's
+                              LANE_LIMIT bit, and LIMIT is in IRQ_STATUS
+                              exactly when a flag was raised.
+track_floor_inward    1, 2    Restore with lane 7's upper threshold at code     Target 2,
+                              126, lane 2's lower at code 1, lane 5's read      case S5,
+                              phase at 5,182 and lane 11's write phase at       section 9.5
+                              1,022, each 5 from its eye centre (121, 6, 5,177
+                              and 1,017, noise 1.66 LSB, gate RL + 4), sweep
+                              edges cut at the range ends and TRACK at its
+                              reset value. The eyes stand for 60,000 clocks
+                              and then drift toward mid-range for 80,000
+                              clocks under traffic at 50%. Every other setting
+                              within 3 of its centre from the restore on, and
+                              every named one from two drift periods of its
+                              kind after it (20,000 clocks for a phase, 40,000
+                              for a threshold), the time in which a tracker
+                              that only keeps pace with the drift of section
+                              5.1 closes the 2 steps or codes to the limit. The
+                              limit flags of the named lanes within 8,192
+                              clocks of the restore, and of any lane whose
+                              live setting stays closer than D_FLOOR to an end
+                              for that long, no flag without a cause as in
+                              track_end_inward and none cleared, LANE_STAT bit
+                              9, LIMIT and ``irq``. No read or write lost or
+                              wrong and no monitor alarm. The worst distance
+                              of each named setting is printed with its clock.
+track_floor_restored  1, 2    Restore with lane 7's upper threshold at code     Target 2,
+                              126, lane 2's lower at code 1, lane 5's read      case S5,
+                              phase at 5,182 and lane 11's write phase at       sections 5.8
+                              1,022, each on its eye centre and so closer than  and 9.5
+                              D_FLOOR to its end, sweep edges cut at codes 127
+                              and 0 and steps 5,183 and 1,023, noise 1.66 LSB,
+                              gate RL + 4, every other lane on its centre and
+                              TRACK at its reset value. The eyes stand for
+                              20,000 clocks and then drift toward mid-range
+                              for 140,000 clocks under traffic at 50%, which
+                              moves each threshold centre 7 codes and each
+                              phase centre 14 steps. Every setting within 3 of
+                              its centre clipped to the range at every sample
+                              from the restore on, with no settling time
+                              because each named setting starts on its
+                              centre. No named setting reaches its end code.
+                              The limit flags of the named lanes within 8,192
+                              clocks of the restore and still set at every
+                              sample after the setting has stepped D_FLOOR or
+                              more from its end, the other flag checks of
+                              track_floor_inward, and LIMIT, written clear
+                              once every named lane is flagged, not raised
+                              again by a setting already flagged. No read or
+                              write lost or wrong and no monitor alarm. The
+                              worst distance of each named setting is printed
+                              with its clock.
+====================  ======  ================================================  =============
 
 The range-end tests that restore write every lane's edges as a sweep would
 measure them: the first and last whole code or step inside the channel
