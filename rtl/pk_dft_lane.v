@@ -595,8 +595,11 @@ module pk_dft_lane #(
   // of decide and the lower threshold's one clock later. One-sided votes
   // meet the reference with twice the pair's dead band, because they weigh
   // twice the bursts, and a one-sided sum with no reference casts no vote.
-  // A setting at the floor casts no vote toward its end. The gate is a flop
-  // set with the probe, so it adds nothing behind the compares.
+  // A one-sided sum of no errors also votes away from the rail, because a
+  // reference summed from quiet pairs can be one or two, which the dead band
+  // alone would never undercut. A setting at the floor casts no vote toward
+  // its end. The gate is a flop set with the probe, so it adds nothing
+  // behind the compares.
   wire [REF_W-1:0] ref_sel = ref_q[REF_W*par_q+:REF_W];
   wire [REF_W-1:0] ref_lo = ref_q[REF_W*PAR_THL+:REF_W];
   wire [REF_W-1:0] both_sum = {1'b0, sum_plus_q} + {1'b0, sum_minus_q};
@@ -617,13 +620,15 @@ module pk_dft_lane #(
     reg [REF_W:0] ref_dead;
     reg           more_than_ref;
     reg           less_than_ref;
+    reg           no_errors;
     begin
       plus_dead     = {1'b0, plus} + {1'b0, VOTE_DEAD};
       minus_dead    = {1'b0, minus} + {1'b0, VOTE_DEAD};
       both_dead     = {1'b0, both} + {1'b0, VOTE_DEAD, 1'b0};
       ref_dead      = {1'b0, ref_sum} + {1'b0, VOTE_DEAD, 1'b0};
       more_than_ref = {1'b0, both} > ref_dead;
-      less_than_ref = both_dead < {1'b0, ref_sum};
+      no_errors     = (plus == {SUM_W{1'b0}}) && (minus == {SUM_W{1'b0}});
+      less_than_ref = (both_dead < {1'b0, ref_sum}) || (no_errors && (ref_sum != {REF_W{1'b0}}));
       case (mode)
         MODE_PAIR:    vote_of = {{1'b0, minus} > plus_dead, {1'b0, plus} > minus_dead};
         // Errors at the lower side mean the eye has moved up
@@ -737,12 +742,16 @@ module pk_dft_lane #(
 
   // A pair off the centre by e sums the errors at D + e and D - e, which
   // grow steeply with e, so only a pair that casts no vote feeds the
-  // reference. A one-sided sum with no reference to meet becomes it, because
+  // reference. A quiet pair of no errors starts no reference, so none is
+  // zero. A one-sided sum with no reference to meet becomes it, because
   // references are only dropped at a retrain and the setting is then the
   // trained one. A first sum of SEEK_MAX or less was taken inside the eye,
   // and the next one is taken a step further out instead.
+  wire hi_no_errors = (sum_plus_q == {SUM_W{1'b0}}) && (sum_minus_q == {SUM_W{1'b0}});
+  wire lo_no_errors = (lo_sum_plus_q == {SUM_W{1'b0}}) && (lo_sum_minus_q == {SUM_W{1'b0}});
+  wire d_no_errors = decide_lo_q ? lo_no_errors : hi_no_errors;
   wire d_voted = decide_lo_q ? lo_voted_q : hi_voted_q;
-  wire quiet_pair = (d_mode == MODE_PAIR) && !d_voted;
+  wire quiet_pair = (d_mode == MODE_PAIR) && !d_voted && (d_same || !d_no_errors);
   wire first_side = ((d_mode == MODE_EDGE_LO) || (d_mode == MODE_EDGE_HI)) && !d_by_ref;
   wire first_small = d_both <= SEEK_MAX;
   wire ref_load = take && !ref_hold && (quiet_pair || (first_side && !first_small));

@@ -389,6 +389,10 @@ module pk_dft_lane_chk (
     input logic        lo_by_ref,
     input logic        lo_held,
     input logic [ 1:0] lo_vote,
+    input logic [ 8:0] both,
+    input logic [ 8:0] lo_both,
+    input logic [ 8:0] ref_sel,
+    input logic [ 8:0] ref_lo,
     input logic        ref_load,
     input logic        seek_load,
     input logic        first_side,
@@ -474,6 +478,27 @@ module pk_dft_lane_chk (
 
   a_seek_ref: assert property ((seek & ref_ok) == 4'd0);
 
+  // No reference is zero, and a one-sided sum of no errors votes away from
+  // the rail against any reference, so every reference can move its setting
+  // both ways
+  a_ref_nonzero: assert property (
+      !(ref_ok[0] && refs[8:0] == 9'd0) && !(ref_ok[1] && refs[17:9] == 9'd0) &&
+      !(ref_ok[2] && refs[26:18] == 9'd0) && !(ref_ok[3] && refs[35:27] == 9'd0));
+
+  a_zero_below: assert property (
+      mode == PK_DFT_MODE_EDGE_LO && by_ref && both == 9'd0 && ref_sel != 9'd0 |-> vote[0]);
+
+  a_zero_above: assert property (
+      mode == PK_DFT_MODE_EDGE_HI && by_ref && both == 9'd0 && ref_sel != 9'd0 |-> vote[1]);
+
+  a_lo_zero_below: assert property (
+      lo_mode == PK_DFT_MODE_EDGE_LO && lo_by_ref && lo_both == 9'd0 && ref_lo != 9'd0
+      |-> lo_vote[0]);
+
+  a_lo_zero_above: assert property (
+      lo_mode == PK_DFT_MODE_EDGE_HI && lo_by_ref && lo_both == 9'd0 && ref_lo != 9'd0
+      |-> lo_vote[1]);
+
   // A step only in the direction of the vote that reached the level
   a_step_vote_up: assert property (hi_step[1] |-> $past(vote_up));
 
@@ -510,6 +535,10 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .lo_by_ref   (lo_by_ref_q),
     .lo_held     (lo_held_q),
     .lo_vote     (lo_vote),
+    .both        (both_sum),
+    .lo_both     (lo_both_sum),
+    .ref_sel     (ref_sel),
+    .ref_lo      (ref_lo),
     .ref_load    (ref_load),
     .seek_load   (seek_load),
     .first_side  (first_side),
