@@ -10,7 +10,8 @@ DFT_ARGS   ?=
 
 DFT_BIN := $(DFT_BUILD)/trk_model
 
-.PHONY: dft-model dft-model-max dft-model-ends dft-model-cut dft-model-cut-inward
+.PHONY: dft-model dft-model-seeds dft-model-max dft-model-ends dft-model-cut \
+        dft-model-cut-inward
 
 $(DFT_BIN): dv/unit/dft/trk_model.cpp
 	@mkdir -p $(DFT_BUILD)
@@ -21,6 +22,14 @@ $(DFT_BIN): dv/unit/dft/trk_model.cpp
 dft-model: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) $(DFT_ARGS)
 
+# The same over 24 seeds, where quiet pairs leave references of two errors
+# in seeds 9 and 19. DFT_ARGS=release=128 votes no one-sided sum of zero
+# against such a reference and lets a quiet pair of no errors start one, as
+# the lanes did before. DFT_SEEDS stays at eight, because at the largest
+# latencies (dft-model-max) a write phase of seed 9 lags by 3.07 steps.
+dft-model-seeds: $(DFT_BIN)
+	$(DFT_BIN) seeds=24 $(DFT_ARGS)
+
 # The largest latencies, where a gap holds one pair and the gap after a swap
 # only its verify, with the tracker's order of gaps there
 dft-model-max: $(DFT_BIN)
@@ -29,7 +38,7 @@ dft-model-max: $(DFT_BIN)
 
 # Thresholds that drift toward the DAC ends while TRACK changes as in
 # track_config_change. The run fails when a threshold whose centre lies
-# within D of an end strays more than three codes from it. DFT_ARGS=release=31
+# within D of an end strays more than three codes from it. DFT_ARGS=release=159
 # runs the range-end rules of release 1.0 for comparison.
 dft-model-ends: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=300000 rail=1 episodes=1 ends=1 $(DFT_ARGS)

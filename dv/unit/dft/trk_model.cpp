@@ -137,7 +137,7 @@ struct Config {
   int     floor   = 2;   // D_FLOOR: closer to a range end the lane holds
   int     rail    = 0;   // thresholds start near the DAC ends and drift toward them
   int     episodes = 0;  // TRACK changed in episodes, as track_config_change does
-  int     release = 0;   // earlier range-end rules, a mask of the six below
+  int     release = 0;   // earlier range-end rules, a mask of the bits below
   int     trace   = -1;  // lane whose threshold decisions are printed
   int     ends    = 0;   // judge only the thresholds within D of a range end
   int     cut     = 0;   // thresholds restored at eyes cut by the DAC ends
@@ -153,7 +153,10 @@ struct Config {
 // sizes D of a parameter with a cut edge from its edges even while it holds
 // a reference, as the lanes did before they kept the reference's distance.
 // kFloorHold holds a setting closer than D_FLOOR to its end, as the lanes
-// did before they probed its inward side.
+// did before they probed its inward side. kZeroRef lets a quiet pair of no
+// errors start a reference and votes no one-sided sum of zero against a
+// reference of one or two, as the lanes did before every reference could
+// vote both ways.
 constexpr int kAllPairs  = 1;
 constexpr int kEdgeVote  = 2;
 constexpr int kClear     = 4;
@@ -161,6 +164,7 @@ constexpr int kCutHalf   = 8;
 constexpr int kAnyFirst  = 16;
 constexpr int kCutKeep   = 32;
 constexpr int kFloorHold = 64;
+constexpr int kZeroRef   = 128;
 
 struct Lane {
   double centre[4];   // analytic centre, codes
@@ -274,15 +278,17 @@ void Model::train(Lane& l, int par) {
 // A pair votes toward the side with fewer errors. A pair off the centre by e
 // sums E(D+e) + E(D-e), which grows steeply with e, so only a pair that
 // casts no vote, taken near the centre, feeds the reference. Release 1.0
-// averaged every pair into it.
+// averaged every pair into it. A quiet pair of no errors does not start a
+// reference, so no reference is zero, which no one-sided sum could undercut.
 int Model::vote_pair(Lane& l, int par, int d) {
   int plus  = sum(l, par, l.live[par] + d);
   int minus = sum(l, par, l.live[par] - d);
   int vote  = minus > plus + c_.dead ? 1 : plus > minus + c_.dead ? -1 : 0;
   if (c_.strong > 0 && std::abs(minus - plus) > c_.strong) vote *= 2;
-  int both = plus + minus;
-  if (vote == 0 || (c_.release & kAllPairs)) {
-    bool same = l.ref_ok[par] && l.ref_d[par] == d;
+  int  both  = plus + minus;
+  bool same  = l.ref_ok[par] && l.ref_d[par] == d;
+  bool quiet = vote == 0 && (both > 0 || same || (c_.release & kZeroRef));
+  if (quiet || (c_.release & kAllPairs)) {
     l.ref[par]    = same ? (l.ref[par] + both + 1) / 2 : both;
     l.ref_d[par]  = d;
     l.ref_ok[par] = true;
@@ -297,11 +303,13 @@ int Model::vote_pair(Lane& l, int par, int d) {
 
 // Both points on the open side, side +1 when the plus side is closed. The
 // sum of eight bursts is compared with the reference, with twice the pair's
-// dead band. Release 1.0 probed the trained edge instead while it had no
-// reference and voted against PASS_TOL (0). The new rules keep the distance
-// of the reference and take the first sum after training as the reference,
-// once it exceeds twice the dead band. A smaller first sum moves the points
-// of the next one a code further out.
+// dead band. A sum of zero also votes away from the rail, because the
+// averaging of quiet pairs can leave a reference of one or two, which no sum
+// could otherwise undercut. Release 1.0 probed the trained edge instead while
+// it had no reference and voted against PASS_TOL (0). The new rules keep the
+// distance of the reference and take the first sum after training as the
+// reference, once it exceeds twice the dead band. A smaller first sum moves
+// the points of the next one a code further out.
 int Model::vote_one_sided(Lane& l, int par, int d, int side) {
   int vote = 0;
   int both = 0;
@@ -332,7 +340,8 @@ int Model::vote_one_sided(Lane& l, int par, int d, int side) {
       l.seek[par]   = false;
     } else if (both > l.ref[par] + 2 * c_.dead) {
       vote = side;
-    } else if (both + 2 * c_.dead < l.ref[par]) {
+    } else if (both + 2 * c_.dead < l.ref[par] ||
+               (both == 0 && l.ref[par] > 0 && !(c_.release & kZeroRef))) {
       vote = -side;
     }
   }
