@@ -373,15 +373,15 @@ applied in the point unit, so every parameter takes it.
 A side closer to its range end than D is not probed, because a symmetric clip
 would put both points inside the eye and vote nothing. Both probe points then
 go to the other side, and their sum of eight bursts is compared with a
-reference. More errors than the reference plus two move the setting toward
-the rail, and fewer than the reference less two move it away. A setting
-closer than D_FLOOR to an end is probed in the same way on its inward side,
-even where a pair would fit, and only a vote away from that end is counted,
-so it can follow an eye that moves back toward mid-range. Such a probe sets
-the limit flag. Where D reaches past both ends, the setting is not probed,
-its accumulator holds and the limit flag is set too. A step is posted at the
-end of the gap as live plus or minus one, and a step outside trained plus or
-minus RANGE or the code range is not posted and sets the clamp flag.
+reference. More errors than the reference plus two move the setting toward the
+rail, and fewer than the reference less two, or none at all, move it away. A
+setting closer than D_FLOOR to an end is probed in the same way on its inward
+side, even where a pair would fit, and only a vote away from that end is
+counted, so it can follow an eye that moves back toward mid-range. Such a
+probe sets the limit flag. Where D reaches past both ends, the setting is not
+probed, its accumulator holds and the limit flag is set too. A step is posted
+at the end of the gap as live plus or minus one, and a step outside trained
+plus or minus RANGE or the code range is not posted and sets the clamp flag.
 
 The reference stands for the sum of a pair at the centre. It is the running
 average of the sums of the pairs of that lane and parameter that cast no vote
@@ -390,35 +390,48 @@ where the one-sided points are then placed. A pair off the centre by *e* sums
 the errors at D + *e* and D - *e*, which grow steeply with *e*, so a pair that
 votes is left out. On the testbench channel with D at 18, pairs of an upper
 threshold 3.6 codes below its centre summed 14 to 23 errors against about 4 at
-the centre, and an average that took them held the threshold there. The
-reference describes the eye and not the setting, so it is kept over a change
-of D_MARGIN, a clear TRACK.ENABLE and new edges. A retrain grant drops it,
-because the alarm behind a retrain may come from a changed eye. A parameter
-without a reference takes its first one-sided sum as the reference and casts
-no vote, and after a retrain that sum is taken at the trained setting.
+the centre, and an average that took them held the threshold there. Where the
+eye is wide for its D, the quiet pairs sum few errors and the average can
+settle at one or two. No one-sided sum lies more than two below such a
+reference, which is why a sum of no errors also votes away from the rail. A
+quiet pair of no errors starts no reference, because even that sum could not
+undercut a reference of zero. Every reference can therefore move its setting
+both ways. Leaving the quiet pairs of two errors or fewer out of the average
+would also do that, but it raises every reference, and thresholds drifting
+toward a rail then lag further. In the estimator model over 24 seeds (``make
+-f dv/unit/dft/dft.mk dft-model-seeds``) the thresholds stay within 2.76 codes
+and the phases within 2.84 steps of their centres. Without the two rules
+(``DFT_ARGS=release=128``) quiet pairs leave references of two errors in seeds
+9 and 19, and three thresholds that then turn one-sided are held while their
+eyes move away, up to 19.84 codes from their centres. The reference describes
+the eye and not the setting, so it is kept over a change of D_MARGIN, a clear
+TRACK.ENABLE and new edges. A retrain grant drops it, because the alarm behind
+a retrain may come from a changed eye. A parameter without a reference takes
+its first one-sided sum as the reference and casts no vote, and after a
+retrain that sum is taken at the trained setting.
 
-A vote away from the rail needs a sum more than two below the reference, so a
-first one-sided sum becomes the reference only when it exceeds two. The error
-slope just outside an edge is shallow, and an edge written from an eye contour
-lies inside the onset of errors, so the first sum can be two or less even
-D_MARGIN outside the edge. Such a sum casts no vote and drops the reference of
-its parameter, and the next one-sided points of that parameter are placed one
-step further out, at a seek distance kept in the register of the reference's
-D, until a sum exceeds two. The seek distance is used only where it lies past
-D and the points fit in the range, and it stops at the end of the range. A
-lane writes the distance of a new reference or seek step one clock after the
-decision, so the step and its limit stay off the decision path. A vote away
-from the rail on every sum of zero cannot stand in for the seek, because it
-holds the setting at the reference's D from the onset of errors, which lies
-outside a contour edge by more than D_MARGIN.
+Against a reference of two or less only a sum of zero votes away from the
+rail, so a first one-sided sum becomes the reference only when it exceeds two.
+The error slope just outside an edge is shallow, and an edge written from an
+eye contour lies inside the onset of errors, so the first sum can be two or
+less even D_MARGIN outside the edge. Such a sum casts no vote and drops the
+reference of its parameter, and the next one-sided points of that parameter
+are placed one step further out, at a seek distance kept in the register of
+the reference's D, until a sum exceeds two. The seek distance is used only
+where it lies past D and the points fit in the range, and it stops at the end
+of the range. A lane writes the distance of a new reference or seek step one
+clock after the decision, so the step and its limit stay off the decision
+path. A vote away from the rail on a first sum of zero cannot stand in for the
+seek, because it holds the setting at the reference's D from the onset of
+errors, which lies outside a contour edge by more than D_MARGIN.
 
 A vote at the trained eye edge against PASS_TOL cannot stand in for the
 reference. Four bursts at the trained edge mostly pass, and they fail as
 often as they pass only one to two codes further out, so such a vote held
 thresholds near a DAC end two to three codes toward the middle of the range.
 In the estimator model (``make -f dv/unit/dft/dft.mk dft-model-ends``) the
-thresholds whose centre lies within D of a DAC end sit 0.24 codes toward the
-middle of the range on average and at most 2.51 codes from the centre,
+thresholds whose centre lies within D of a DAC end sit 0.26 codes toward the
+middle of the range on average and at most 2.44 codes from the centre,
 against 0.90 and 4.73 codes when every pair feeds the reference, a reference
 is cleared by a TRACK change, a parameter without one votes at its trained
 edge and any first one-sided sum becomes the reference.
@@ -438,7 +451,7 @@ most, so the run fails. A setting held at D_FLOOR, as before the inward probe
 (``DFT_ARGS=release=64``), leaves an upper threshold at code 126 while its
 eye moves to 116.5, 9.50 codes off, and 12 of the 288 stray over three codes.
 With any first sum taken as the reference (``DFT_ARGS=release=16``) the count
-is 89. The eleven that remain lag because a one-sided reference is the sum at
+is 34. The eleven that remain lag because a one-sided reference is the sum at
 the setting where it was taken. The restore puts that setting half a code
 toward the end, and each of the eleven holds a single first sum of three to
 six errors, low draws that move the balance of its votes up to a code and a

@@ -599,7 +599,8 @@ four fields. A vote is the sign of the difference of two error sums and stays
 a valid estimate of the direction of the centre under any level, probe
 distance or limit. Where one side of a setting lies closer to its range end
 than D, both points are placed on the other side, and their sum votes when it
-differs from the reference of the parameter by more than two. A setting
+differs from the reference of the parameter by more than two. A sum of no
+errors votes away from the end against any reference. A setting
 closer than D_FLOOR to an end is probed on its inward side in the same way,
 and steps only away from that end. A one-sided sum with no reference to meet
 becomes the reference only if it exceeds two.
@@ -646,7 +647,8 @@ D_MARGIN    The probe distance D is sized anew. D is half the width between
             which that reference was summed, whatever D_MARGIN.
             A reference that one-sided probes are compared with keeps the D
             it was summed at, and their points stay at that D until a pair
-            at the new D that casts no vote replaces it. No reference is
+            at the new D that casts no vote and counts at least one error
+            replaces it. No reference is
             taken from clock *a* + 4 up to the first gap started in clock
             *a* + 4 or later. The votes and references are kept.
 D_FLOOR     The limit flag is judged at the new floor from the next probe, and
