@@ -1601,6 +1601,46 @@ Row m51 passes every check of ``wrdata_rule`` without assertions, because
 the codec's flush still sets PROTO bit 2 and the stray write CRC is still
 dropped.
 
+Rows m55 to m62 were drawn with ``draw.sh 8`` on the changed statements of
+the tracker's floor and zero-sum rules in ``pk_dft_lane`` and
+``pk_dft_point``. Rows m63 and m64 were written by hand on the rail gate of
+the one-sided vote and on the no-error term of the quiet pair, which the
+draw did not reach. Like every row, each is a deliberate test bug applied to
+a copy of the RTL. Rows m57 and m58 only change a reset value that is never
+read. ``near_lo_s3`` is read only with ``ok_s3``, which is reset low, and
+``floor_s4`` is read only when ``set_plus`` loads the rail and floor flops.
+``set_plus`` is decoded from state 7 of the gap state register
+``state_q``, which is reset to 0, so m58 is proved with ``set_plus`` held
+low. The results are listed in the table below, each from one run of
+``apply.sh`` or ``prove.sh`` beside two other rows.
+
+=====  ==============================  =========================================  ========
+Row    Fault                           Verdict                                    Time
+=====  ==============================  =========================================  ========
+m55    Upper side taken as shut        killed by ``track_flags_reset.1``          45 s
+       exactly when it is open         (``a_probe_dac``)
+m56    Limit bit set in every clock    killed by ``track_flags_reset.1``          40 s
+       without a limit decision        (every lane's limit flag)
+m57    ``near_lo_s3`` not reset        proved equivalent                          47 s
+m58    ``floor_s4`` reset high         proved equivalent with ``set_plus`` held   252 s
+                                       low
+m59    A one-sided sum counted as      killed by ``track_wrap.1``                 96 s
+       error-free when only its plus   (``a_zero_below``)
+       half has errors, not when it
+       has none
+m60    A vote away from the lower end  killed by ``track_range_end.1``            47 s
+       needs a reference or a smaller  (``a_lo_first_side``)
+       sum, not both
+m61    Floor flag set on every probed  killed by ``track_flags_reset.1``          35 s
+       setting                         (limit flag of the clamped lane)
+m62    Limit bit never set             killed by ``track_flags_reset.1``          43 s
+                                       (limit flag missing)
+m63    Rail gate ignores the floor     killed by ``track_floor_restored.1``       39 s
+                                       (``a_floor_top``)
+m64    A quiet pair of no errors       killed by ``track_end_phase.1``            41 s
+       loads a reference               (``a_ref_nonzero``)
+=====  ==============================  =========================================  ========
+
 A mutated model is compiled at -O0, because the build of a row costs more
 than the short tests that now kill most rows. Before the rows start, the
 unchanged RTL is built once with the rows' flags (``apply.sh --base``), and
