@@ -60,7 +60,8 @@ not yet written is listed in the known issues of the README.
      - Tracker probes at centre 118 plus 15 run past code 127.
      - Serious
      - Both sides use the smaller of D and the distance to the range end, and
-       below a floor the accumulator holds and the limit flag is set.
+       below a floor the setting is probed on its inward side, steps only
+       away from the end and sets the limit flag.
      - ``track_range``
    * - 7
      - A retrain holds the acknowledge for tens of thousands of clocks with no

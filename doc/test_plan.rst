@@ -1113,7 +1113,7 @@ c_gap_receive_lower      Tracker gap of the lower-threshold receive kind     tra
 c_gap_write_second       Tracker gap of the second write kind                traffic, track_drift
 c_probe_clip             Probe decision with one side clipped at its range   track_range
                          end
-c_threshold_range_end    Threshold held at the floor near a DAC range end    track_range
+c_threshold_range_end    Threshold flagged at the floor near a DAC range end track_range
 c_rollback               Lane rolled back after a swap                       rollback_once
 c_retrain_held           Retrain granted while the tracker holds steps       track_retrain_hold
 c_track_config_change    TRACK changed while the tracker uses a refresh gap  track_config_change
