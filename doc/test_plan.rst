@@ -849,8 +849,8 @@ track_floor_inward    1, 2    Restore with lane 7's upper threshold at code     
                               kind after it (20,000 clocks for a phase, 40,000
                               for a threshold), the time in which a tracker
                               that only keeps pace with the drift of section
-                              5.1 closes the 2 steps or codes to the limit. The
-                              limit flags of the named lanes within 8,192
+                              5.1 closes the 2 steps or codes to the limit.
+                              The limit flags of the named lanes within 8,192
                               clocks of the restore, and of any lane whose
                               live setting stays closer than D_FLOOR to an end
                               for that long, no flag without a cause as in
@@ -1113,7 +1113,7 @@ c_gap_receive_lower      Tracker gap of the lower-threshold receive kind     tra
 c_gap_write_second       Tracker gap of the second write kind                traffic, track_drift
 c_probe_clip             Probe decision with one side clipped at its range   track_range
                          end
-c_threshold_range_end    Threshold flagged at the floor near a DAC range end track_range
+c_threshold_range_end    Threshold flagged at the floor of its DAC range     track_range
 c_rollback               Lane rolled back after a swap                       rollback_once
 c_retrain_held           Retrain granted while the tracker holds steps       track_retrain_hold
 c_track_config_change    TRACK changed while the tracker uses a refresh gap  track_config_change
