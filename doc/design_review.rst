@@ -259,8 +259,10 @@ gives the outcome for each.
        missed 32.
      - Serious
      - The position is taken two clocks after the PI code, so a read with a
-       trained gate holds its lanes only to *c* + RL + 1. Only RL 16, WL 1
-       and SETTLE 15 miss the bound, at 33 clocks, which is the floor.
+       trained gate holds its lanes only to *c* + RL + 1. Every TIMING value
+       that software may write meets the bound. The floor is 33 clocks
+       only at RL 16, WL 1 and SETTLE 15, a value that section 9.9 of the
+       interface specification forbids software to write.
      - ``swap_clock``, ``pos_clock``, ``update_cost_max``,
        ``update_cost_settle``, pipeline model rules C12 and C13
    * - R9

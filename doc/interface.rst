@@ -398,13 +398,15 @@ for every burst command that the controller issues, where *L* - *c* is the
 distance from the command's DRAM port clock *c* to its last held clock *L*
 (section 8). With a gate of RL + 4 to RL + 6, as training sets it, *L* - *c*
 is at most max(RL + 1, WL + WCRCL + 1, WL + 3), and the condition holds at
-every accepted TIMING value except RL 16, WL 1 and SETTLE 15. There a RD
-driven in the clock before the acknowledge blocks 33 clocks, at every
-CMD_DELAY and WCRCL. No window can block fewer, because the read is sampled
-up to the pin interval of clock *c* + RL + 1 and a WR issued after the
-window must reach its pin after the settle time of the change, which takes
-RL + SETTLE - min(RL, WL) + 3 clocks. A restored gate above RL + 6 adds
-GATE - RL - 6 clocks to the distance of a RD and of a WR.
+every TIMING value that software may write. A window after a RD driven in
+the clock before the acknowledge can block no fewer than RL + SETTLE -
+min(RL, WL) + 3 clocks, because the read is sampled up to the pin interval
+of clock *c* + RL + 1 and a WR issued after the window must reach its pin
+after the settle time of the change. That floor is above 32 only at RL 16,
+WL 1 and SETTLE 15, where such a window blocks 33 clocks at every CMD_DELAY
+and WCRCL, so TIMING must not be written with that value (section 9.9). A
+restored gate above RL + 6 adds GATE - RL - 6 clocks to the distance of a
+RD and of a WR.
 
 The first refresh gap after a swap measures every setting that the swap
 changed, and a lane whose errors exceed the baseline measured before the swap
@@ -1173,9 +1175,11 @@ otherwise. A write to TIMING or REFRESH that would put a field of it outside
 its range is refused as a whole: the register keeps its old value and the
 access completes without error. A TIMING write is also refused when CMD_DELAY
 + WL is below 5, which would make tWRLAT negative. Every other field in the
-table reads back as written, and the slice acts on it as stated. A read phase
-above 5,183 must not be written to SHADOW_RX or RESTORE_RX, because the slice
-does not handle it.
+table reads back as written, and the slice acts on it as stated. TIMING must
+not be written with RL + SETTLE - min(RL, WL) + 3 above 32, which is RL 16,
+WL 1 and SETTLE 15, because every tracking window there blocks 33 clocks
+(section 5.3). A read phase above 5,183 must not be written to SHADOW_RX or
+RESTORE_RX, because the slice does not handle it.
 
 =============  ==================  ===========  =================================
 Register       Field               Range        Effect of zero
