@@ -318,14 +318,12 @@ update_cost_max_write  1, 2   As update_cost_max with a WR in every clock in    
                               reads back. Specified cost 24 and 28 clocks.
 update_cost_settle     1 to   As update_cost_max at H = 11, the largest that    Target 3
                        3      TIMING accepts. SETTLE 15 and GATE RL + 5 with
-                              CMD_DELAY 4, RL 16, WL 1 (seed 1), CMD_DELAY 1,
-                              RL 16, WL 4 (seed 2) and CMD_DELAY 1, RL 4, WL 4
-                              (seed 3). The first command after every other
-                              window is a WR, judged as in
-                              update_cost_max_write. Specified cost 33, 30
-                              and 18 clocks. Seed 1 is the one setting
-                              outside the condition of section 5.3 and is
-                              still checked against 32 clocks.
+                              CMD_DELAY 3, RL 16, WL 2, WCRCL 8 (seed 1),
+                              CMD_DELAY 1, RL 16, WL 4 (seed 2) and CMD_DELAY
+                              1, RL 4, WL 4 (seed 3). The first command after
+                              every other window is a WR, judged as in
+                              update_cost_max_write. Specified cost 32, 30
+                              and 18 clocks.
 update_timeout_zero    1      RESP_TIMEOUT 0, controller never acknowledges.    Zero values
                               Three requests each high for exactly 1 clock,
                               withdrawn with UPD_TIMEOUT, live and shadow

@@ -667,7 +667,7 @@ int test_update_cost_max_write(const TestArgs& args) {
 // H = 11 at three latency sets. Every other window is followed by a WR,
 // because a write reaches its pins soonest.
 int test_update_cost_settle(const TestArgs& args) {
-  CostCase c{make_timing(4, 16, 1, 4, 15), 21, kOpRd, true};
+  CostCase c{make_timing(3, 16, 2, 8, 15), 21, kOpRd, true};
   if (args.seed == 2) c = CostCase{make_timing(1, 16, 4, 4, 15), 21, kOpRd, true};
   if (args.seed == 3) c = CostCase{make_timing(1, 4, 4, 4, 15), 9, kOpRd, true};
   return run_cost(args, c, kCostUpdates, "update_cost_settle");
