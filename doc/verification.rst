@@ -1684,9 +1684,9 @@ MUTANT_BUILD_JOBS       2                           Compile jobs of one row (CI
 ---------
 
 CI runs ``.ci/run`` in a fresh clone of the repository. The script installs
-the packages that the testbench build needs, checks that the preinstalled
-tools are on the path, and then runs the six targets of the test command in
-lanes at once. Every target runs even after another has failed, and writes
+the packages that the testbench build and the protocol models need, checks
+that the preinstalled tools are on the path, and then runs the seven targets
+of the test command in lanes at once. Every target runs even after another has failed, and writes
 its log to ``build/ci``. The lanes and every job count follow the number of
 cores that ``nproc`` reports, which also follows a CPU affinity mask
 (``taskset``), as listed in the table below.
@@ -1694,16 +1694,16 @@ cores that ``nproc`` reports, which also follows a CPU affinity mask
 ==================  ====================================  ====================================
 Cores               4 or more                             2 or 3
 ==================  ====================================  ====================================
-Lanes               lint, elab, formal / coverage /       coverage, lint, elab, formal /
-                    test / mutants                        test, mutants
+Lanes               lint, elab, formal, model /           coverage, lint, elab, formal,
+                    coverage / test / mutants             model / test, mutants
 Coverage jobs       all cores                             all cores
 Test jobs           all cores                             all cores
 Mutant rows         half the cores                        all cores
-Formal and elab     half the cores                        one
-jobs
-Priority            coverage, lint, elab and formal at    the first lane at nice 0, test at
-                    nice 0, mutants at nice 2, test at    nice 5 and mutants at nice 2
-                    nice 5
+Formal, elab and    half the cores                        one
+model jobs
+Priority            coverage, lint, elab, formal and      the first lane at nice 0, test at
+                    model at nice 0, mutants at nice 2,   nice 5 and mutants at nice 2
+                    test at nice 5
 ==================  ====================================  ====================================
 
 Coverage has the longest chain of work, an instrumented build followed by runs
