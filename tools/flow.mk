@@ -41,6 +41,7 @@ synth_run = mkdir -p $(1) && \
     SYNTH_DEFINES="$(MACRO_DEFINE)" \
     SYNTH_PARAMS="$(2)" \
     SYNTH_STAGES="$(SYNTH_STAGES)" \
+    SYNTH_KEEP="$(SYNTH_KEEP)" \
     SYNTH_THREADS=$(JOBS) \
     $(GATESYN) tools/synth.tcl > $(1)/synth.log 2>&1 \
     || { tail -n 40 $(1)/synth.log; echo "synthesis failed, see $(1)/synth.log" >&2; exit 1; }; } && \

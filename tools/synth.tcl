@@ -49,6 +49,7 @@ set parameters  [setting SYNTH_PARAMS "-"]
 set stages_dir  [setting SYNTH_STAGES "-"]
 set threads     [setting SYNTH_THREADS 4]
 set path_count  [setting SYNTH_PATHS 20]
+set keep        [setting SYNTH_KEEP "-"]
 
 file mkdir $out_dir
 
@@ -76,6 +77,13 @@ if {$parameters ne "-"} {
   foreach parameter $parameters {
     lappend rtl_options -parameter $parameter
   }
+}
+
+# Kept modules hold their ports, and the netlist is still written flat with
+# every cell named under its module, so a layout of the whole top can tell
+# each module's cells from the top's own logic.
+if {$keep ne "-"} {
+  set_keep_hierarchy -ports {*}$keep
 }
 read_rtl {*}$rtl_options $sources
 
@@ -125,4 +133,8 @@ foreach unit [lsort [array names worst]] {
 }
 close $channel
 
-write_netlist [file join $out_dir $top.v]
+if {$keep eq "-"} {
+  write_netlist [file join $out_dir $top.v]
+} else {
+  write_netlist -flat -paths [file join $out_dir $top.v]
+}
