@@ -1,12 +1,12 @@
 # ============================================================================
-# pnr.mk : layout of the slice unit by unit
+# pnr.mk : layout of the slice unit by unit and whole
 # ============================================================================
 
-# The slice is far past the size that one layout run takes, so every unit
-# is synthesized and laid out alone, from syn/config.mk and
+# Every unit is synthesized and laid out alone, from syn/config.mk and
 # syn/constraints.sdc, with the full clock and the port budgets of
 # syn/budgets.tcl. pk_glue holds the top's reset synchronizer and DFI input
-# register.
+# register. pnr-top lays out the whole slice flat under the slice's own
+# budgets.
 PNR_UNITS ?= pk_glue pk_reg pk_seq pk_aln pk_mon pk_upd pk_tim pk_thr pk_pat pk_cod pk_eye pk_dft
 PNR_BUILD := $(BUILD)/pnr
 PNR_RUNS  ?= 2
@@ -14,8 +14,8 @@ PNR_RUNS  ?= 2
 PNR_TARGETS   := $(addprefix pnr-,$(PNR_UNITS))
 EQUIV_TARGETS := $(addprefix pnr-equiv-,$(PNR_UNITS))
 
-.PHONY: signoff pnr pnr-equiv pnr-reset pnr-gate pnr-report pnr-readme $(PNR_TARGETS) \
-        $(EQUIV_TARGETS)
+.PHONY: signoff pnr pnr-equiv pnr-reset pnr-gate pnr-report pnr-readme pnr-top \
+        pnr-top-report $(PNR_TARGETS) $(EQUIV_TARGETS)
 
 # Each routed netlist is checked, and the report then fails on any unit that
 # does not pass.
@@ -79,6 +79,55 @@ $(PNR_TARGETS): libraries
 	echo $$(( $$(date +%s) - start )) > $(pnr_dir)/flow_seconds; \
 	test $$status -eq 0 || { tail -n 30 $(pnr_dir)/flow.log; \
 	  echo "layout of $(TOP) failed, see $(pnr_dir)/flow.log" >&2; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Whole slice
+# ----------------------------------------------------------------------------
+# The slice is laid out flat in one run, with its clock and reset trees
+# built across every unit. Synthesis keeps the ports of every unit and of
+# the edge select, and names each cell under its own module, so the top
+# report can tell the nets between units and the owner compares from the
+# units' own logic. The run takes PNR_TOP_JOBS threads, and its peak
+# memory is written beside the log.
+TOP_DIR      := $(PNR_BUILD)/pk_slice
+TOP_KEEP     := $(PNR_UNITS) pk_dft_edge
+TOP_RESULTS  := $(TOP_DIR)/flow/results/asap7/pk_slice/base
+PNR_TOP_JOBS ?= 4
+
+pnr-top: TOP = pk_slice
+pnr-top: JOBS = $(PNR_TOP_JOBS)
+pnr-top: FILELIST = $(TOP_DIR)/rtl/pk_slice.f
+pnr-top: SYNTH_KEEP = $(TOP_KEEP)
+pnr-top: export PK_LAYOUT_TOP = pk_slice
+pnr-top: libraries
+	@rm -rf $(TOP_DIR)
+	@mkdir -p $(TOP_DIR)/flow
+	@cp -r rtl $(TOP_DIR)/rtl
+	@echo "synthesis of $(TOP) into $(TOP_DIR)/synth"
+	@$(call synth_run,$(TOP_DIR)/synth,)
+	@echo "layout of $(TOP) into $(TOP_DIR)/flow"
+	@start=$$(date +%s); \
+	time -v -o $(TOP_DIR)/flow_usage.txt \
+	  sh -c '$(call pnr_run,$(TOP_DIR)/flow,$(TOP_DIR)/synth/$(TOP).v)' \
+	  > $(TOP_DIR)/flow.log 2>&1; status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(TOP_DIR)/flow_seconds; \
+	test $$status -eq 0 || { tail -n 30 $(TOP_DIR)/flow.log; \
+	  echo "layout of $(TOP) failed, see $(TOP_DIR)/flow.log" >&2; exit 1; }
+	@$(MAKE) --no-print-directory pnr-top-report
+
+# Slack at both corners, clock latency by unit, the nets between units and
+# the paths through the top's own gates, from the routed slice
+pnr-top-report: JOBS = $(PNR_TOP_JOBS)
+pnr-top-report: export PK_LAYOUT_TOP = pk_slice
+pnr-top-report: export PK_TOP_REPORT = $(abspath $(TOP_DIR)/top.rpt)
+pnr-top-report: libraries
+	@test -f $(TOP_RESULTS)/6_final.odb -a -f $(TOP_RESULTS)/6_final.spef || \
+	  { echo "no routed slice in $(TOP_RESULTS), run make pnr-top" >&2; exit 1; }
+	@echo "top report of the routed slice in $(TOP_DIR)/top.rpt"
+	@$(call pnr_run,$(TOP_DIR)/flow,$(TOP_DIR)/synth/pk_slice.v) run \
+	  RUN_SCRIPT=$(abspath syn/pnr_top.tcl) > $(TOP_DIR)/top.log 2>&1 || \
+	  { tail -n 30 $(TOP_DIR)/top.log; echo "top report failed, see $(TOP_DIR)/top.log" >&2; exit 1; }
+	@cat $(TOP_DIR)/top.rpt
 
 # ----------------------------------------------------------------------------
 # Routed netlist against the RTL
