@@ -70,9 +70,14 @@ PK_UTILIZATION_pk_glue = 5
 PK_ASPECT_pk_eye = 4
 
 # ----------------------------------------------------------------------------
-# Hold repair
+# Timing repair
 # ----------------------------------------------------------------------------
-export POST_CTS_TCL = $(PK_ROOT)/syn/pnr_hold.tcl
+# The flat slice lost 40 ps of setup between global and detailed routes on
+# input ports padded for hold, so its repairs keep 50 ps of setup in hand.
+PK_SETUP_MARGIN_pk_slice = 50
+
+export SETUP_SLACK_MARGIN = $(or $(PK_SETUP_MARGIN_$(PK_LAYOUT_TOP)),0)
+export POST_CTS_TCL       = $(PK_ROOT)/syn/pnr_hold.tcl
 
 # ----------------------------------------------------------------------------
 # Reports
