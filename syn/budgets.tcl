@@ -9,9 +9,9 @@
 # Top-level route and buffering of one net between two units
 set budget_wire 0.05
 
-# Extra time of a net that also passes the top-level gates. The top level is
-# not laid out, so each value is set above a synthesis estimate of its logic
-# alone at the slow corner, with the port loads of a unit.
+# Extra time of a net that also passes the top-level gates. No unit layout
+# holds these gates, so each value is set above a synthesis estimate of their
+# logic alone at the slow corner, with the port loads of a unit.
 set budget_gate_own  0.06
 set budget_gate_edge 0.15
 
