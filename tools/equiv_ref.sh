@@ -4,7 +4,8 @@
 # ============================================================================
 # Usage: equiv_ref.sh TOP DIR
 # Reads DIR/in/rtl.v (from gatesyn ref) and DIR/in/stages/ladder.txt, and
-# writes DIR/in/ref.v, DIR/constants.ys and DIR/constants.log.
+# writes DIR/in/ref.v, DIR/constants.ys and DIR/constants.log. The copy of
+# the ladder in DIR/in/stages is rewritten with flat names.
 #
 # Yosys proves each register bit constant by itself. The ladder only names
 # the bits that synthesis removed as constants, so that the inductive proof
@@ -24,6 +25,13 @@ top=$1
 dir=$2
 ladder=$dir/in/stages/ladder.txt
 script=$dir/constants.ys
+
+# Flat names in the ladder
+# After a synthesis with kept modules the ladder joins each kept instance to
+# the names inside it with a slash, while the stages, the netlist and the
+# reference use a dot. The slash is replaced first, or the patterns below
+# select nothing and the removed constants stay in the reference.
+sed -i -e '/^#/b' -e '/^stage\t/b' -e 's|/|.|g' "$ladder"
 
 # Registers removed as constants, as selection patterns. The last bit index
 # is dropped so that the word is named, and brackets match any character.

@@ -92,16 +92,21 @@ equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
       "clock: ['$(EQUIV_CLOCK)']" \
       "hints: ['in/stages']" \
       "budget_wall_s: $(EQUIV_WALL_S)" \
+      $(if $(EQUIV_RSS_GB),"budget_rss_gb: $(EQUIV_RSS_GB)") \
       "threads: $(JOBS)" \
       "report_json: 'report.json'"; \
   } > $(1)/job.yaml && \
-  cd $(1) && { $(EQCHECK) --config job.yaml > equiv.log 2>&1; status=$$?; \
+  cd $(1) && { $(EQUIV_WRAP) $(EQCHECK) --config job.yaml > equiv.log 2>&1; status=$$?; \
     grep -o 'Verdict: .*' equiv.log | cut -c1-400; exit $$status; }
 
 # The routed units of about 84,000 cells took 12 to 27 minutes on a loaded
 # machine with two threads, and 1.4 to 2.4 minutes on a lightly loaded one.
+# EQUIV_RSS_GB bounds the checker's memory when set, and EQUIV_WRAP runs
+# the checker under another command (time -v, for example).
 EQUIV_WALL_S ?= 3600
 EQUIV_CLOCK  ?= pk_clk
+EQUIV_RSS_GB ?=
+EQUIV_WRAP   ?=
 
 # ----------------------------------------------------------------------------
 # Place and route
