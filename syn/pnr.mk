@@ -15,7 +15,7 @@ PNR_TARGETS   := $(addprefix pnr-,$(PNR_UNITS))
 EQUIV_TARGETS := $(addprefix pnr-equiv-,$(PNR_UNITS))
 
 .PHONY: signoff pnr pnr-equiv pnr-reset pnr-gate pnr-report pnr-readme pnr-top \
-        pnr-top-report $(PNR_TARGETS) $(EQUIV_TARGETS)
+        pnr-top-report pnr-top-equiv $(PNR_TARGETS) $(EQUIV_TARGETS)
 
 # Each routed netlist is checked, and the report then fails on any unit that
 # does not pass.
@@ -88,7 +88,8 @@ $(PNR_TARGETS): libraries
 # the edge select, and names each cell under its own module, so the top
 # report can tell the nets between units and the owner compares from the
 # units' own logic. The run takes PNR_TOP_JOBS threads, and its peak
-# memory is written beside the log.
+# memory is written beside the log. The stages of the synthesis run guide
+# the equivalence check of the routed slice.
 TOP_DIR      := $(PNR_BUILD)/pk_slice
 TOP_KEEP     := $(PNR_UNITS) pk_dft_edge
 TOP_RESULTS  := $(TOP_DIR)/flow/results/asap7/pk_slice/base
@@ -98,6 +99,7 @@ pnr-top: TOP = pk_slice
 pnr-top: JOBS = $(PNR_TOP_JOBS)
 pnr-top: FILELIST = $(TOP_DIR)/rtl/pk_slice.f
 pnr-top: SYNTH_KEEP = $(TOP_KEEP)
+pnr-top: SYNTH_STAGES = $(abspath $(TOP_DIR))/stages
 pnr-top: export PK_LAYOUT_TOP = pk_slice
 pnr-top: libraries
 	@rm -rf $(TOP_DIR)
@@ -154,6 +156,33 @@ $(EQUIV_TARGETS): libraries
 	@cp $(PNR_BUILD)/$(TOP)/flow/results/asap7/$(TOP)/base/6_final.v $(equiv_dir)/synth/$(TOP).v
 	@echo "equivalence of the routed $(TOP) in $(equiv_dir)"
 	@$(call equiv_run,$(equiv_dir))
+
+# Routed slice
+# The flat slice is checked as each unit is, from the final netlist of
+# make pnr-top and the stages of its synthesis. It holds about five times
+# the cells of the largest unit, so it has wall and memory budgets of its
+# own. Wall time and peak memory are written to usage.txt.
+TOP_EQUIV_DIR        := $(TOP_DIR)/equiv
+PNR_TOP_EQUIV_WALL_S ?= 1800
+PNR_TOP_EQUIV_GB     ?= 14
+
+pnr-top-equiv: TOP = pk_slice
+pnr-top-equiv: JOBS = $(PNR_TOP_JOBS)
+pnr-top-equiv: FILELIST = $(TOP_EQUIV_DIR)/rtl/pk_slice.f
+pnr-top-equiv: EQUIV_CLOCK = pk_clk
+pnr-top-equiv: EQUIV_WALL_S = $(PNR_TOP_EQUIV_WALL_S)
+pnr-top-equiv: EQUIV_RSS_GB = $(PNR_TOP_EQUIV_GB)
+pnr-top-equiv: EQUIV_WRAP = time -v -o usage.txt
+pnr-top-equiv: libraries
+	@test -f $(TOP_RESULTS)/6_final.v -a -d $(TOP_DIR)/stages || \
+	  { echo "no routed netlist or stages of pk_slice, run make pnr-top" >&2; exit 1; }
+	@rm -rf $(TOP_EQUIV_DIR)
+	@mkdir -p $(TOP_EQUIV_DIR)/in $(TOP_EQUIV_DIR)/synth
+	@cp -r rtl $(TOP_EQUIV_DIR)/rtl
+	@cp -r $(TOP_DIR)/stages $(TOP_EQUIV_DIR)/in/stages
+	@cp $(TOP_RESULTS)/6_final.v $(TOP_EQUIV_DIR)/synth/$(TOP).v
+	@echo "equivalence of the routed $(TOP) in $(TOP_EQUIV_DIR)"
+	@$(call equiv_run,$(TOP_EQUIV_DIR))
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state
