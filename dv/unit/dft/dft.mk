@@ -53,9 +53,11 @@ dft-model-cut: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=150000 noise=1.66 cut=1 $(DFT_ARGS)
 
 # The same eyes drifting from the DAC ends toward mid-range, judged as
-# dft-model-cut. DFT_ARGS=release=16 takes any first one-sided sum as the
-# reference, as release 1.0 did, DFT_ARGS=release=32 sizes D of a parameter
-# with a cut edge from its edges while it holds a reference, and
-# DFT_ARGS=release=64 holds a setting closer than D_FLOOR to its end.
+# dft-model-cut. DFT_ARGS=release=256 takes the first one-sided sum alone as
+# the reference, without the two sums averaged into it. Added to 256,
+# release=16 takes any first one-sided sum as the reference, as release 1.0
+# did, release=32 sizes D of a parameter with a cut edge from its edges
+# while it holds a reference, and release=64 holds a setting closer than
+# D_FLOOR to its end.
 dft-model-cut-inward: $(DFT_BIN)
 	$(DFT_BIN) seeds=$(DFT_SEEDS) clocks=150000 noise=1.66 cut=1 inward=1 $(DFT_ARGS)

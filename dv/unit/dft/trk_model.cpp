@@ -156,7 +156,9 @@ struct Config {
 // did before they probed its inward side. kZeroRef lets a quiet pair of no
 // errors start a reference and votes no one-sided sum of zero against a
 // reference of one or two, as the lanes did before every reference could
-// vote both ways.
+// vote both ways. kOneFirst lets the first one-sided sum alone form the
+// reference and vote from the next sum on, as the lanes did before they
+// averaged the next kAvgSums sums into it.
 constexpr int kAllPairs  = 1;
 constexpr int kEdgeVote  = 2;
 constexpr int kClear     = 4;
@@ -165,6 +167,10 @@ constexpr int kAnyFirst  = 16;
 constexpr int kCutKeep   = 32;
 constexpr int kFloorHold = 64;
 constexpr int kZeroRef   = 128;
+constexpr int kOneFirst  = 256;
+
+// One-sided sums averaged into a reference after its first one
+constexpr int kAvgSums = 2;
 
 struct Lane {
   double centre[4];   // analytic centre, codes
@@ -177,6 +183,7 @@ struct Lane {
   int    ref[4];        // reference for one-sided votes
   int    ref_d[4];      // probe distance it was summed at
   bool   ref_ok[4];
+  int    avg_left[4];   // one-sided sums still to average into a new reference
   bool   seek[4];       // first sums too small so far
   int    seek_d[4];     // distance of the next first sum
   bool   limit[4];      // limit flag
@@ -289,10 +296,11 @@ int Model::vote_pair(Lane& l, int par, int d) {
   bool same  = l.ref_ok[par] && l.ref_d[par] == d;
   bool quiet = vote == 0 && (both > 0 || same || (c_.release & kZeroRef));
   if (quiet || (c_.release & kAllPairs)) {
-    l.ref[par]    = same ? (l.ref[par] + both + 1) / 2 : both;
-    l.ref_d[par]  = d;
-    l.ref_ok[par] = true;
-    l.seek[par]   = false;
+    l.ref[par]      = same ? (l.ref[par] + both + 1) / 2 : both;
+    l.ref_d[par]    = d;
+    l.ref_ok[par]   = true;
+    l.seek[par]     = false;
+    l.avg_left[par] = 0;
   }
   if (c_.trace == lane_ && par != kRx && par != kTx) {
     std::printf("t=%lld par=%d pair live=%d centre=%.2f d=%d sums=%d,%d ref=%d vote=%d\n",
@@ -309,7 +317,10 @@ int Model::vote_pair(Lane& l, int par, int d) {
 // it had no reference and voted against PASS_TOL (0). The new rules keep the
 // distance of the reference and take the first sum after training as the
 // reference, once it exceeds twice the dead band. A smaller first sum moves
-// the points of the next one a code further out.
+// the points of the next one a code further out. The next two sums average
+// into a new reference and cast no vote, because one sum of eight bursts
+// can sit two or three errors below its mean and then holds the setting
+// toward the rail.
 int Model::vote_one_sided(Lane& l, int par, int d, int side) {
   int vote = 0;
   int both = 0;
@@ -334,10 +345,14 @@ int Model::vote_one_sided(Lane& l, int par, int d, int side) {
       l.seek[par]   = true;
       l.seek_d[par] = dist + 1;
     } else if (!by_ref) {
-      l.ref[par]    = both;
-      l.ref_d[par]  = dist;
-      l.ref_ok[par] = true;
-      l.seek[par]   = false;
+      l.ref[par]      = both;
+      l.ref_d[par]    = dist;
+      l.ref_ok[par]   = true;
+      l.seek[par]     = false;
+      l.avg_left[par] = (c_.release & kOneFirst) ? 0 : kAvgSums;
+    } else if (l.avg_left[par] > 0) {
+      l.ref[par] = (l.ref[par] + both + 1) / 2;
+      l.avg_left[par]--;
     } else if (both > l.ref[par] + 2 * c_.dead) {
       vote = side;
     } else if (both + 2 * c_.dead < l.ref[par] ||
@@ -448,13 +463,14 @@ Stats Model::run() {
     }
     for (int p = 0; p < 4; ++p) l.live[p] = int(std::lround(l.centre[p]));
     for (int p = 0; p < 4; ++p) {
-      l.acc[p]    = 0;
-      l.ref[p]    = 0;
-      l.ref_d[p]  = 0;
-      l.ref_ok[p] = false;
-      l.seek[p]   = false;
-      l.seek_d[p] = 0;
-      l.limit[p]  = false;
+      l.acc[p]      = 0;
+      l.ref[p]      = 0;
+      l.ref_d[p]    = 0;
+      l.ref_ok[p]   = false;
+      l.avg_left[p] = 0;
+      l.seek[p]     = false;
+      l.seek_d[p]   = 0;
+      l.limit[p]    = false;
       train(l, p);
     }
 
