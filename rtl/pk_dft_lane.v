@@ -104,6 +104,9 @@ module pk_dft_lane #(
   // A one-sided sum that becomes the reference must exceed this, twice the
   // dead band, or no later sum could vote away from the rail against it
   localparam [SUM_W:0] SEEK_MAX = {VOTE_DEAD, 1'b0};
+  // One-sided sums averaged into a reference after the first one, none of
+  // which votes
+  localparam [1:0] AVG_SUMS = 2'd2;
 
   localparam [1:0] PAR_RXPH = 2'd0;
   localparam [1:0] PAR_THU = 2'd1;
@@ -209,6 +212,10 @@ module pk_dft_lane #(
   reg [REF_W*PAR_N-1:0] ref_q;
   reg [      PAR_N-1:0] ref_ok_q;
   reg [      PAR_N-1:0] seek_q;
+
+  // One-sided sums still to average into each reference. The count is
+  // written with every reference taken, so a retrain need not clear it.
+  reg [    2*PAR_N-1:0] avg_left_q;
 
   // Probe distance D at which each reference was summed, or while a lane
   // seeks its reference, the distance of the next first sum
@@ -317,6 +324,7 @@ module pk_dft_lane #(
   reg rolled_q;
   reg prb_on_q;
   reg by_ref_q;
+  reg fresh_q;
   reg rail_ok_q;
   reg held_q;
   reg same_q;
@@ -336,6 +344,7 @@ module pk_dft_lane #(
   reg lo_on_q;
   reg [PK_DAC_W-1:0] lo_value_q;
   reg lo_by_ref_q;
+  reg lo_fresh_q;
   reg lo_rail_ok_q;
   reg lo_held_q;
   reg lo_same_q;
@@ -363,6 +372,7 @@ module pk_dft_lane #(
       joint_q      <= 1'b0;
       lo_value_q   <= {PK_DAC_W{1'b0}};
       lo_by_ref_q  <= 1'b0;
+      lo_fresh_q   <= 1'b0;
       lo_rail_ok_q <= 1'b0;
       lo_held_q    <= 1'b0;
       lo_same_q    <= 1'b0;
@@ -371,6 +381,7 @@ module pk_dft_lane #(
       lo_mode_q    <= MODE_NONE;
       prb_value    <= {VW{1'b0}};
       by_ref_q     <= 1'b0;
+      fresh_q      <= 1'b0;
       rail_ok_q    <= 1'b0;
       held_q       <= 1'b0;
       same_q       <= 1'b0;
@@ -382,6 +393,7 @@ module pk_dft_lane #(
       joint_q      <= joint_d;
       lo_value_q   <= lo_plus_s4;
       lo_by_ref_q  <= lo_by_ref_s4;
+      lo_fresh_q   <= avg_left_q[2*PAR_THL+:2] != 2'd0;
       lo_rail_ok_q <= lo_by_ref_s4 && !lo_floor_s4;
       lo_held_q    <= (lo_mode_s4 == MODE_LIMIT) || lo_floor_s4;
       lo_same_q    <= lo_same_s4;
@@ -390,6 +402,7 @@ module pk_dft_lane #(
       lo_mode_q    <= lo_mode_s4;
       prb_value    <= plus_s4;
       by_ref_q     <= by_ref_s4;
+      fresh_q      <= avg_left_q[2*sel_q+:2] != 2'd0;
       rail_ok_q    <= by_ref_s4 && !floor_s4;
       held_q       <= (mode_s4 == MODE_LIMIT) || floor_s4;
       same_q       <= same_s4;
@@ -598,8 +611,9 @@ module pk_dft_lane #(
   // A one-sided sum of no errors also votes away from the rail, because a
   // reference summed from quiet pairs can be one or two, which the dead band
   // alone would never undercut. A setting at the floor casts no vote toward
-  // its end. The gate is a flop set with the probe, so it adds nothing
-  // behind the compares.
+  // its end, and a reference still taking its first sums casts none at all.
+  // The gates are flops set with the probe, so they add nothing behind the
+  // compares.
   wire [REF_W-1:0] ref_sel = ref_q[REF_W*par_q+:REF_W];
   wire [REF_W-1:0] ref_lo = ref_q[REF_W*PAR_THL+:REF_W];
   wire [REF_W-1:0] both_sum = {1'b0, sum_plus_q} + {1'b0, sum_minus_q};
@@ -639,11 +653,16 @@ module pk_dft_lane #(
     end
   endfunction
 
+  wire side_ok = by_ref_q && !fresh_q;
+  wire rail_side_ok = rail_ok_q && !fresh_q;
+  wire lo_side_ok = lo_by_ref_q && !lo_fresh_q;
+  wire lo_rail_side_ok = lo_rail_ok_q && !lo_fresh_q;
+
   wire [1:0] vote = vote_of(
-      mode_q, by_ref_q, rail_ok_q, sum_plus_q, sum_minus_q, both_sum, ref_sel
+      mode_q, side_ok, rail_side_ok, sum_plus_q, sum_minus_q, both_sum, ref_sel
   );
   wire [1:0] lo_vote = vote_of(
-      lo_mode_q, lo_by_ref_q, lo_rail_ok_q, lo_sum_plus_q, lo_sum_minus_q, lo_both_sum, ref_lo
+      lo_mode_q, lo_side_ok, lo_rail_side_ok, lo_sum_plus_q, lo_sum_minus_q, lo_both_sum, ref_lo
   );
 
   reg vote_up_q;
@@ -678,6 +697,7 @@ module pk_dft_lane #(
   wire [REF_W-1:0] d_ref = ref_q[REF_W*d_par+:REF_W];
   wire [REF_W-1:0] d_both = decide_lo_q ? lo_both_sum : both_sum;
   wire             d_by_ref = decide_lo_q ? lo_by_ref_q : by_ref_q;
+  wire             d_fresh = decide_lo_q ? lo_fresh_q : fresh_q;
   wire             d_same = decide_lo_q ? lo_same_q : same_q;
   wire [   VW-1:0] d_dist = decide_lo_q ? {{(VW - PK_DAC_W) {1'b0}}, lo_dist_q} : dist_q;
 
@@ -746,7 +766,9 @@ module pk_dft_lane #(
   // zero. A one-sided sum with no reference to meet becomes it, because
   // references are only dropped at a retrain and the setting is then the
   // trained one. A first sum of SEEK_MAX or less was taken inside the eye,
-  // and the next one is taken a step further out instead.
+  // and the next one is taken a step further out instead. A single sum of
+  // eight bursts is too noisy to hold a setting by, so the next AVG_SUMS
+  // one-sided sums average into the new reference as quiet pairs do.
   wire hi_no_errors = (sum_plus_q == {SUM_W{1'b0}}) && (sum_minus_q == {SUM_W{1'b0}});
   wire lo_no_errors = (lo_sum_plus_q == {SUM_W{1'b0}}) && (lo_sum_minus_q == {SUM_W{1'b0}});
   wire d_no_errors = decide_lo_q ? lo_no_errors : hi_no_errors;
@@ -756,6 +778,8 @@ module pk_dft_lane #(
   wire first_small = d_both <= SEEK_MAX;
   wire ref_load = take && !ref_hold && (quiet_pair || (first_side && !first_small));
   wire seek_load = take && !ref_hold && first_side && first_small;
+  wire fresh_side = ((d_mode == MODE_EDGE_LO) || (d_mode == MODE_EDGE_HI)) && d_by_ref && d_fresh;
+  wire avg_load = take && !ref_hold && fresh_side;
 
   // The distance registers load one clock after the decision, which keeps
   // the seek step and its limit off the decision path
@@ -791,6 +815,7 @@ module pk_dft_lane #(
       ref_q           <= {REF_W * PAR_N{1'b0}};
       ref_ok_q        <= {PAR_N{1'b0}};
       seek_q          <= {PAR_N{1'b0}};
+      avg_left_q      <= {2 * PAR_N{1'b0}};
       ref_dist_rxph_q <= {VW{1'b0}};
       ref_dist_thu_q  <= {PK_DAC_W{1'b0}};
       ref_dist_thl_q  <= {PK_DAC_W{1'b0}};
@@ -821,7 +846,7 @@ module pk_dft_lane #(
       end
 
       // Reference for one-sided votes, averaged over the quiet pairs at the
-      // same D
+      // same D or over the first one-sided sums
       if (relearn) begin
         ref_ok_q <= {PAR_N{1'b0}};
         seek_q   <= {PAR_N{1'b0}};
@@ -829,6 +854,10 @@ module pk_dft_lane #(
         ref_q[REF_W*d_par+:REF_W] <= (quiet_pair && d_same) ? ref_avg : d_both;
         ref_ok_q[d_par]           <= 1'b1;
         seek_q[d_par]             <= 1'b0;
+        avg_left_q[2*d_par+:2]    <= first_side ? AVG_SUMS : 2'd0;
+      end else if (avg_load) begin
+        ref_q[REF_W*d_par+:REF_W] <= ref_avg;
+        avg_left_q[2*d_par+:2]    <= avg_left_q[2*d_par+:2] - 2'd1;
       end else if (seek_load) begin
         ref_ok_q[d_par] <= 1'b0;
         seek_q[d_par]   <= 1'b1;

@@ -383,10 +383,12 @@ module pk_dft_lane_chk (
     input logic        ref_hold,
     input logic [ 2:0] mode,
     input logic        by_ref,
+    input logic        fresh,
     input logic        held,
     input logic [ 1:0] vote,
     input logic [ 2:0] lo_mode,
     input logic        lo_by_ref,
+    input logic        lo_fresh,
     input logic        lo_held,
     input logic [ 1:0] lo_vote,
     input logic [ 8:0] both,
@@ -456,6 +458,14 @@ module pk_dft_lane_chk (
       (lo_mode == PK_DFT_MODE_EDGE_LO || lo_mode == PK_DFT_MODE_EDGE_HI) && !lo_by_ref
       |-> lo_vote == 2'b00);
 
+  // Nor does a one-sided sum that still averages into a new reference
+  a_fresh_side: assert property (
+      (mode == PK_DFT_MODE_EDGE_LO || mode == PK_DFT_MODE_EDGE_HI) && fresh |-> vote == 2'b00);
+
+  a_lo_fresh_side: assert property (
+      (lo_mode == PK_DFT_MODE_EDGE_LO || lo_mode == PK_DFT_MODE_EDGE_HI) && lo_fresh
+      |-> lo_vote == 2'b00);
+
   // A setting closer than D_FLOOR to an end is probed on its inward side and
   // never voted toward that end
   a_floor_top: assert property (held && mode == PK_DFT_MODE_EDGE_LO |-> !vote[1]);
@@ -479,24 +489,28 @@ module pk_dft_lane_chk (
   a_seek_ref: assert property ((seek & ref_ok) == 4'd0);
 
   // No reference is zero, and a one-sided sum of no errors votes away from
-  // the rail against any reference, so every reference can move its setting
-  // both ways
+  // the rail against any reference that has taken its first sums, so every
+  // reference can move its setting both ways
   a_ref_nonzero: assert property (
       !(ref_ok[0] && refs[8:0] == 9'd0) && !(ref_ok[1] && refs[17:9] == 9'd0) &&
       !(ref_ok[2] && refs[26:18] == 9'd0) && !(ref_ok[3] && refs[35:27] == 9'd0));
 
   a_zero_below: assert property (
-      mode == PK_DFT_MODE_EDGE_LO && by_ref && both == 9'd0 && ref_sel != 9'd0 |-> vote[0]);
+      mode == PK_DFT_MODE_EDGE_LO && by_ref && !fresh && both == 9'd0 && ref_sel != 9'd0
+      |-> vote[0]);
 
   a_zero_above: assert property (
-      mode == PK_DFT_MODE_EDGE_HI && by_ref && both == 9'd0 && ref_sel != 9'd0 |-> vote[1]);
+      mode == PK_DFT_MODE_EDGE_HI && by_ref && !fresh && both == 9'd0 && ref_sel != 9'd0
+      |-> vote[1]);
 
   a_lo_zero_below: assert property (
-      lo_mode == PK_DFT_MODE_EDGE_LO && lo_by_ref && lo_both == 9'd0 && ref_lo != 9'd0
+      lo_mode == PK_DFT_MODE_EDGE_LO && lo_by_ref && !lo_fresh && lo_both == 9'd0 &&
+      ref_lo != 9'd0
       |-> lo_vote[0]);
 
   a_lo_zero_above: assert property (
-      lo_mode == PK_DFT_MODE_EDGE_HI && lo_by_ref && lo_both == 9'd0 && ref_lo != 9'd0
+      lo_mode == PK_DFT_MODE_EDGE_HI && lo_by_ref && !lo_fresh && lo_both == 9'd0 &&
+      ref_lo != 9'd0
       |-> lo_vote[1]);
 
   // A step only in the direction of the vote that reached the level
@@ -529,10 +543,12 @@ bind pk_dft_lane pk_dft_lane_chk u_pk_dft_lane_chk (
     .ref_hold    (ref_hold),
     .mode        (mode_q),
     .by_ref      (by_ref_q),
+    .fresh       (fresh_q),
     .held        (held_q),
     .vote        (vote),
     .lo_mode     (lo_mode_q),
     .lo_by_ref   (lo_by_ref_q),
+    .lo_fresh    (lo_fresh_q),
     .lo_held     (lo_held_q),
     .lo_vote     (lo_vote),
     .both        (both_sum),
