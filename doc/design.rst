@@ -408,7 +408,12 @@ the eye and not the setting, so it is kept over a change of D_MARGIN, a clear
 TRACK.ENABLE and new edges. A retrain grant drops it, because the alarm behind
 a retrain may come from a changed eye. A parameter without a reference takes
 its first one-sided sum as the reference and casts no vote, and after a
-retrain that sum is taken at the trained setting.
+retrain that sum is taken at the trained setting. The next two one-sided
+sums of that parameter cast no vote either and are averaged into the
+reference as quiet pairs are. One sum of eight bursts can lie two or three
+errors below its mean, and a reference that low holds the setting toward
+the rail. The count of sums still to be averaged is kept per parameter and
+is written whenever a reference is taken, so a retrain need not clear it.
 
 Against a reference of two or less only a sum of zero votes away from the
 rail, so a first one-sided sum becomes the reference only when it exceeds two.
@@ -445,18 +450,24 @@ With D sized from half the cut width and any first sum taken as the
 reference, the error reaches 4.00 codes and 113 of the 288 carry the flag.
 
 When the same eyes drift from the ends toward mid-range instead (``make -f
-dv/unit/dft/dft.mk dft-model-cut-inward``), 11 of the 288 thresholds stray
-more than three codes from their centres at some sample, by 3.50 codes at
-most, so the run fails. A setting held at D_FLOOR, as before the inward probe
-(``DFT_ARGS=release=64``), leaves an upper threshold at code 126 while its
-eye moves to 116.5, 9.50 codes off, and 12 of the 288 stray over three codes.
-With any first sum taken as the reference (``DFT_ARGS=release=16``) the count
-is 34. The eleven that remain lag because a one-sided reference is the sum at
-the setting where it was taken. The restore puts that setting half a code
-toward the end, and each of the eleven holds a single first sum of three to
-six errors, low draws that move the balance of its votes up to a code and a
-half further toward the rail. The setting dithers a code either side of that
-balance and follows an eye moving away from the end up to a code late.
+dv/unit/dft/dft.mk dft-model-cut-inward``), every threshold stays within
+2.50 codes of its centre. With the first one-sided sum alone as the
+reference (``DFT_ARGS=release=256``), 11 of the 288 thresholds stray more
+than three codes from their centres at some sample, by 3.50 codes at most.
+Each of them holds a single first sum of three to six errors, low draws that
+move the balance of its votes up to a code and a half toward the rail, on
+top of the half code by which the restore puts the setting toward the end.
+A setting held at D_FLOOR, as before the inward probe
+(``DFT_ARGS=release=320``), leaves an upper threshold at code 126 while its
+eye moves to 116.5, 9.50 codes off, and 12 of the 288 stray over three
+codes. With any first sum
+taken as the reference (``DFT_ARGS=release=272``) the count is 34. Over 24
+seeds the averaging cuts the thresholds that stray from 30 of 864 to 3.
+
+A one-sided reference is still the sum at the setting where it was taken,
+so an offset of the setting at that moment stays in it, and the averaging
+removes only the noise of the first sum. Nothing places the centre of an eye
+cut by its range end.
 
 For a read phase the one-sided sum also rises when the lane's thresholds
 lag their own drift, because an offset threshold narrows the read eye.

@@ -608,6 +608,8 @@ and steps only away from that end. A one-sided sum with no reference to meet
 becomes the reference only if it exceeds two.
 Otherwise it casts no vote, and the next one-sided points of that parameter
 are placed one step further from the setting, past D, until a sum exceeds two.
+The next two one-sided sums after a reference is taken this way cast no vote
+and are averaged into it, each weighing one half.
 A setting steps only when a vote in the direction of the step brings its count
 to HYSTERESIS. A count left at or past a lowered level is cut to the new level
 less one, with its sign kept, at the next decision of its parameter, so it
