@@ -324,7 +324,7 @@ module pk_dft_lane #(
   reg rolled_q;
   reg prb_on_q;
   reg by_ref_q;
-  reg fresh_q;
+  reg side_ok_q;
   reg rail_ok_q;
   reg held_q;
   reg same_q;
@@ -344,7 +344,7 @@ module pk_dft_lane #(
   reg lo_on_q;
   reg [PK_DAC_W-1:0] lo_value_q;
   reg lo_by_ref_q;
-  reg lo_fresh_q;
+  reg lo_side_ok_q;
   reg lo_rail_ok_q;
   reg lo_held_q;
   reg lo_same_q;
@@ -372,7 +372,7 @@ module pk_dft_lane #(
       joint_q      <= 1'b0;
       lo_value_q   <= {PK_DAC_W{1'b0}};
       lo_by_ref_q  <= 1'b0;
-      lo_fresh_q   <= 1'b0;
+      lo_side_ok_q <= 1'b0;
       lo_rail_ok_q <= 1'b0;
       lo_held_q    <= 1'b0;
       lo_same_q    <= 1'b0;
@@ -381,7 +381,7 @@ module pk_dft_lane #(
       lo_mode_q    <= MODE_NONE;
       prb_value    <= {VW{1'b0}};
       by_ref_q     <= 1'b0;
-      fresh_q      <= 1'b0;
+      side_ok_q    <= 1'b0;
       rail_ok_q    <= 1'b0;
       held_q       <= 1'b0;
       same_q       <= 1'b0;
@@ -393,7 +393,7 @@ module pk_dft_lane #(
       joint_q      <= joint_d;
       lo_value_q   <= lo_plus_s4;
       lo_by_ref_q  <= lo_by_ref_s4;
-      lo_fresh_q   <= avg_left_q[2*PAR_THL+:2] != 2'd0;
+      lo_side_ok_q <= lo_by_ref_s4 && (avg_left_q[2*PAR_THL+:2] == 2'd0);
       lo_rail_ok_q <= lo_by_ref_s4 && !lo_floor_s4;
       lo_held_q    <= (lo_mode_s4 == MODE_LIMIT) || lo_floor_s4;
       lo_same_q    <= lo_same_s4;
@@ -402,7 +402,7 @@ module pk_dft_lane #(
       lo_mode_q    <= lo_mode_s4;
       prb_value    <= plus_s4;
       by_ref_q     <= by_ref_s4;
-      fresh_q      <= avg_left_q[2*sel_q+:2] != 2'd0;
+      side_ok_q    <= by_ref_s4 && (avg_left_q[2*sel_q+:2] == 2'd0);
       rail_ok_q    <= by_ref_s4 && !floor_s4;
       held_q       <= (mode_s4 == MODE_LIMIT) || floor_s4;
       same_q       <= same_s4;
@@ -612,8 +612,8 @@ module pk_dft_lane #(
   // reference summed from quiet pairs can be one or two, which the dead band
   // alone would never undercut. A setting at the floor casts no vote toward
   // its end, and a reference still taking its first sums casts none at all.
-  // The gates are flops set with the probe, so they add nothing behind the
-  // compares.
+  // The gates are flops set with the probe, so they add at most one AND
+  // behind the compares.
   wire [REF_W-1:0] ref_sel = ref_q[REF_W*par_q+:REF_W];
   wire [REF_W-1:0] ref_lo = ref_q[REF_W*PAR_THL+:REF_W];
   wire [REF_W-1:0] both_sum = {1'b0, sum_plus_q} + {1'b0, sum_minus_q};
@@ -653,16 +653,17 @@ module pk_dft_lane #(
     end
   endfunction
 
-  wire side_ok = by_ref_q && !fresh_q;
-  wire rail_side_ok = rail_ok_q && !fresh_q;
-  wire lo_side_ok = lo_by_ref_q && !lo_fresh_q;
-  wire lo_rail_side_ok = lo_rail_ok_q && !lo_fresh_q;
-
   wire [1:0] vote = vote_of(
-      mode_q, side_ok, rail_side_ok, sum_plus_q, sum_minus_q, both_sum, ref_sel
+      mode_q, side_ok_q, rail_ok_q && side_ok_q, sum_plus_q, sum_minus_q, both_sum, ref_sel
   );
   wire [1:0] lo_vote = vote_of(
-      lo_mode_q, lo_side_ok, lo_rail_side_ok, lo_sum_plus_q, lo_sum_minus_q, lo_both_sum, ref_lo
+      lo_mode_q,
+      lo_side_ok_q,
+      lo_rail_ok_q && lo_side_ok_q,
+      lo_sum_plus_q,
+      lo_sum_minus_q,
+      lo_both_sum,
+      ref_lo
   );
 
   reg vote_up_q;
@@ -697,7 +698,7 @@ module pk_dft_lane #(
   wire [REF_W-1:0] d_ref = ref_q[REF_W*d_par+:REF_W];
   wire [REF_W-1:0] d_both = decide_lo_q ? lo_both_sum : both_sum;
   wire             d_by_ref = decide_lo_q ? lo_by_ref_q : by_ref_q;
-  wire             d_fresh = decide_lo_q ? lo_fresh_q : fresh_q;
+  wire             d_side_ok = decide_lo_q ? lo_side_ok_q : side_ok_q;
   wire             d_same = decide_lo_q ? lo_same_q : same_q;
   wire [   VW-1:0] d_dist = decide_lo_q ? {{(VW - PK_DAC_W) {1'b0}}, lo_dist_q} : dist_q;
 
@@ -778,7 +779,7 @@ module pk_dft_lane #(
   wire first_small = d_both <= SEEK_MAX;
   wire ref_load = take && !ref_hold && (quiet_pair || (first_side && !first_small));
   wire seek_load = take && !ref_hold && first_side && first_small;
-  wire fresh_side = ((d_mode == MODE_EDGE_LO) || (d_mode == MODE_EDGE_HI)) && d_by_ref && d_fresh;
+  wire fresh_side = ((d_mode == MODE_EDGE_LO) || (d_mode == MODE_EDGE_HI)) && d_by_ref && !d_side_ok;
   wire avg_load = take && !ref_hold && fresh_side;
 
   // The distance registers load one clock after the decision, which keeps
