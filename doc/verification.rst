@@ -1380,8 +1380,8 @@ Every listed run and all 47 unit runs passed. On the instrumented model
 =======================================  ===================  ==================
 Figure                                   Measured             Target
 =======================================  ===================  ==================
-Lines of the RTL                         98.4%                90%
-Branches of the RTL                      96.4%                90%
+Lines of the RTL                         98.3%                90%
+Branches of the RTL                      96.3%                90%
 Least unit                               92.2% (threshold     90%
                                          unit branches)
 Eye scanner lines and branches           100%, 98.4%          90%
@@ -1391,9 +1391,9 @@ Cover points of the test plan            19 of 19             all
 =======================================  ===================  ==================
 
 The coverage model's fast path stays at -O1, because at -O2 two of its eight
-fast files alone took more than 25 minutes of processor time to compile. The
-whole target took 1,212 s of processor time and 623 s of wall time with
-``COV_JOBS=2`` on the shared machine at a load of about 6.
+fast files alone took more than 25 minutes of processor time to compile. In
+the six-core CI run of this revision the whole target took 1,212 s of
+processor time and 738 s of wall time beside other runs.
 
 7 Mutants
 =========
@@ -1720,28 +1720,25 @@ of MUTANT_FIRST do.
 
 The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
 .ci/run``), and aims at 30 minutes on eight. The processor time of each
-target is listed in the table below. The first column is the CI run of the
-previous revision on two cores, which ended in 2,921 s. The second is the CI
-run of this revision on six cores (``taskset -c 0-5``) with the other two
-busy, which ended in 1,471 s, and the third its run on two cores with the
-other six loaded (a load of 20 to 30), which ended in 5,551 s and so missed
-the limit. Every run passed every target and ran from a clean clone with an
-empty HOME. Processor time rises with the load on the rest of the machine,
-so the columns are not measured alike, and no two-core run of this revision
-on an idle machine was made.
+target in the CI runs of this revision is listed in the table below. The run
+on six cores (``taskset -c 2-7``) ended in 1,639 s and the run on two cores
+(``taskset -c 0,1``) in 3,850 s. The two ran at the same time, beside layout
+runs, from clean clones with an empty HOME, and every target passed.
+Processor time rises with the load on the rest of the machine, and no run on
+an idle machine was made.
 
-==========================  ==================  ==================  ==================
-Target                      Previous, two       This revision,      This revision,
-                            cores               six cores           two cores, loaded
-==========================  ==================  ==================  ==================
-``make lint``               95 s                87 s                101 s
-``make elab``               4 s                 4 s                 6 s
-``make test``               1,919 s             2,547 s             3,190 s
-``make coverage``           1,542 s             2,113 s             3,746 s
-``make mutants``            2,198 s             3,323 s             3,473 s
-``make formal``             71 s                121 s               113 s
-All targets                 5,829 s             8,195 s             10,629 s
-==========================  ==================  ==================  ==================
+==========================  ==================  ==================
+Target                      Six cores           Two cores
+==========================  ==================  ==================
+``make lint``               62 s                53 s
+``make elab``               3 s                 3 s
+``make test``               1,769 s             1,861 s
+``make coverage``           1,212 s             1,242 s
+``make mutants``            4,205 s             4,081 s
+``make formal``             73 s                57 s
+``make model``              208 s               200 s
+All targets                 7,532 s             7,497 s
+==========================  ==================  ==================
 
 The proof of row m14 took about 2,000 s of processor time in an earlier CI
 run, and 223 s with signal
