@@ -142,6 +142,11 @@ pnr-top-report: libraries
 equiv_unit = $(patsubst pnr-equiv-%,%,$@)
 equiv_dir  = $(PNR_BUILD)/$(equiv_unit)/equiv
 
+# $(call equiv_stage,DIR,STAGES,NETLIST): a fresh check folder with the RTL,
+# the stages and the routed netlist in the places that equiv_run reads
+equiv_stage = rm -rf $(1) && mkdir -p $(1)/in $(1)/synth && cp -r rtl $(1)/rtl && \
+  cp -r $(2) $(1)/in/stages && cp $(3) $(1)/synth/$(TOP).v
+
 $(EQUIV_TARGETS): TOP = $(equiv_unit)
 $(EQUIV_TARGETS): FILELIST = $(equiv_dir)/rtl/pk_slice.f
 $(EQUIV_TARGETS): EQUIV_CLOCK = $(if $(filter pk_glue,$(equiv_unit)),pk_clk,clk)
@@ -149,11 +154,8 @@ $(EQUIV_TARGETS): libraries
 	@test -f $(PNR_BUILD)/$(TOP)/flow/results/asap7/$(TOP)/base/6_final.v -a \
 	  -d $(PNR_BUILD)/$(TOP)/stages || \
 	  { echo "no routed netlist of $(TOP), run make pnr-$(TOP)" >&2; exit 1; }
-	@rm -rf $(equiv_dir)
-	@mkdir -p $(equiv_dir)/in $(equiv_dir)/synth
-	@cp -r rtl $(equiv_dir)/rtl
-	@cp -r $(PNR_BUILD)/$(TOP)/stages $(equiv_dir)/in/stages
-	@cp $(PNR_BUILD)/$(TOP)/flow/results/asap7/$(TOP)/base/6_final.v $(equiv_dir)/synth/$(TOP).v
+	@$(call equiv_stage,$(equiv_dir),$(PNR_BUILD)/$(TOP)/stages, \
+	  $(PNR_BUILD)/$(TOP)/flow/results/asap7/$(TOP)/base/6_final.v)
 	@echo "equivalence of the routed $(TOP) in $(equiv_dir)"
 	@$(call equiv_run,$(equiv_dir))
 
@@ -176,11 +178,7 @@ pnr-top-equiv: EQUIV_WRAP = time -v -o usage.txt
 pnr-top-equiv: libraries
 	@test -f $(TOP_RESULTS)/6_final.v -a -d $(TOP_DIR)/stages || \
 	  { echo "no routed netlist or stages of pk_slice, run make pnr-top" >&2; exit 1; }
-	@rm -rf $(TOP_EQUIV_DIR)
-	@mkdir -p $(TOP_EQUIV_DIR)/in $(TOP_EQUIV_DIR)/synth
-	@cp -r rtl $(TOP_EQUIV_DIR)/rtl
-	@cp -r $(TOP_DIR)/stages $(TOP_EQUIV_DIR)/in/stages
-	@cp $(TOP_RESULTS)/6_final.v $(TOP_EQUIV_DIR)/synth/$(TOP).v
+	@$(call equiv_stage,$(TOP_EQUIV_DIR),$(TOP_DIR)/stages,$(TOP_RESULTS)/6_final.v)
 	@echo "equivalence of the routed $(TOP) in $(TOP_EQUIV_DIR)"
 	@$(call equiv_run,$(TOP_EQUIV_DIR))
 
