@@ -1653,6 +1653,11 @@ folder fills it in the same run. A one-line fault can still change most of
 the generated files, so a row may compile most objects again (40 of 60 on
 row m30, after row m20 had filled the cache).
 
+Once a row has its verdict, ``run.sh`` deletes the row's copy of the RTL,
+its built model and its proof netlists, and keeps its logs of up to 1 MB.
+One built model takes about 240 MB, so the rows alone would otherwise leave
+about 12 GB in ``build/mutants``.
+
 The original side of the proofs is elaborated once, by the first proof row,
 while the others wait on a lock. The rows named in MUTANT_FIRST start first,
 because their proofs or runs are the longest. The scripts' environment
@@ -1675,6 +1680,8 @@ MUTANT_WAIVED           skip                        ``run`` also runs the waived
 MUTANT_CFLAGS           -O0 -std=c++17              Flags of the mutated model
 MUTANT_BUILD_JOBS       2                           Compile jobs of one row (CI
                                                     sets it from the cores)
+MUTANT_KEEP             0                           ``1`` keeps every file of a
+                                                    row after its verdict
 ======================  ==========================  ================================
 
 8 Continuous Integration

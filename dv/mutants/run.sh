@@ -61,16 +61,32 @@ base=$!
 exec 9>&-
 
 run_row() {
-  local id=$1 test
+  local id=$1 test rc=0
   test=$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")
   case $test in
     '') echo "$id error the row names no test or proof" ;;
-    proof | proof:*) dv/mutants/prove.sh "$id" ;;
-    unit/*) dv/mutants/apply.sh "$id" ;;
-    *) flock -s build/mutants/base.lock true; dv/mutants/apply.sh "$id" ;;
+    proof | proof:*) dv/mutants/prove.sh "$id" || rc=$? ;;
+    unit/*) dv/mutants/apply.sh "$id" || rc=$? ;;
+    *) flock -s build/mutants/base.lock true; dv/mutants/apply.sh "$id" || rc=$? ;;
   esac
+  prune_row "$id"
+  return "$rc"
 }
-export -f run_row
+
+# Once a row has its verdict, its copy of the RTL, its built model and its
+# proof netlists are deleted and its logs of up to 1 MB stay: a built model
+# takes about 240 MB, and sixty of them would fill the disk of some machines.
+# MUTANT_KEEP=1 keeps every file, for a look at one row.
+prune_row() {
+  local dir
+  [ "${MUTANT_KEEP:-0}" = 1 ] && return 0
+  for dir in "build/mutants/$1" "build/mutants/$1.proof"; do
+    [ -d "$dir" ] || continue
+    find "$dir" -type f \( ! -name '*.log' -o -size +1M \) -delete
+    find "$dir" -mindepth 1 -depth -type d -empty -delete
+  done
+}
+export -f run_row prune_row
 export table
 printf '%s\n' $order | xargs -P "$jobs" -I{} bash -c 'run_row {} > build/mutants/{}.verdict 2>&1 || true'
 wait "$base" || true
