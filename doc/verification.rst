@@ -1728,24 +1728,31 @@ of MUTANT_FIRST do.
 The run must end within 75 minutes on two cores (``taskset -c 0,1 bash
 .ci/run``), and aims at 30 minutes on eight. The processor time of each
 target in the CI runs of this revision is listed in the table below. The run
-on six cores (``taskset -c 2-7``) ended in 1,639 s and the run on two cores
-(``taskset -c 0,1``) in 3,850 s. The two ran at the same time, beside layout
-runs, from clean clones with an empty HOME, and every target passed.
-Processor time rises with the load on the rest of the machine, and no run on
-an idle machine was made.
+on six cores (``taskset -c 2-7``) ended in 1,768 s and the run on two cores
+(``taskset -c 0,1``) in 4,018 s. The two ran at the same time, beside an
+equivalence run, from clean clones with an empty HOME, and every target
+passed. Processor time rises with the load on the rest of the machine, and
+no run on an idle machine was made.
 
 ==========================  ==================  ==================
 Target                      Six cores           Two cores
 ==========================  ==================  ==================
-``make lint``               62 s                53 s
-``make elab``               3 s                 3 s
-``make test``               1,769 s             1,861 s
-``make coverage``           1,212 s             1,242 s
-``make mutants``            4,205 s             4,081 s
-``make formal``             73 s                57 s
-``make model``              208 s               200 s
-All targets                 7,532 s             7,497 s
+``make lint``               50 s                71 s
+``make elab``               2 s                 4 s
+``make test``               2,119 s             2,003 s
+``make coverage``           1,332 s             1,335 s
+``make mutants``            4,704 s             4,243 s
+``make formal``             69 s                77 s
+``make model``              208 s               213 s
+All targets                 8,484 s             7,946 s
 ==========================  ==================  ==================
+
+Before the lanes start and after they end, the run prints the free space of
+its disk and the size of the build folder. Sampled every 15 s, the build
+folder held at most 3.0 GB in the six-core run and 2.9 GB in the two-core
+run, and 2.5 GB at the end. The mutant rows delete their built models once
+they have a verdict (section 7), without which the folder grew to about
+14 GB.
 
 The proof of row m14 took about 2,000 s of processor time in an earlier CI
 run, and 223 s with signal
