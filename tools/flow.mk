@@ -99,6 +99,31 @@ equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
   cd $(1) && { $(EQUIV_WRAP) $(EQCHECK) --config job.yaml > equiv.log 2>&1; status=$$?; \
     grep -o 'Verdict: .*' equiv.log | cut -c1-400; exit $$status; }
 
+# $(call netlist_equiv_run,DIR)
+# DIR/in/golden.v, a synthesized netlist, against DIR/in/net.v, its routed
+# layout. Both hold the same register cells under the same names, so they
+# pair by name and no stages are needed.
+netlist_equiv_run = \
+  { printf '%s\n' \
+      "input_paths: ['in/golden.v', 'in/net.v']" \
+      "verilog_design1_top: '$(TOP)'" \
+      "verilog_design2_top: '$(TOP)'" \
+      "liberty_files:"; \
+    printf "  - '%s'\n" $(SLOW_LIBS) $(MACRO_LIBS); \
+    printf '%s\n' \
+      "mode: strict" \
+      "registers: paired" \
+      "polarity: either" \
+      "controls: plain" \
+      "clock: ['$(EQUIV_CLOCK)']" \
+      "budget_wall_s: $(EQUIV_WALL_S)" \
+      $(if $(EQUIV_RSS_GB),"budget_rss_gb: $(EQUIV_RSS_GB)") \
+      "threads: $(JOBS)" \
+      "report_json: 'report.json'"; \
+  } > $(1)/job.yaml && \
+  cd $(1) && { $(EQUIV_WRAP) $(EQCHECK) --config job.yaml > equiv.log 2>&1; status=$$?; \
+    grep -o 'Verdict: .*' equiv.log | cut -c1-400; exit $$status; }
+
 # The routed units of about 84,000 cells took 12 to 27 minutes on a loaded
 # machine with two threads, and 1.4 to 2.4 minutes on a lightly loaded one.
 # EQUIV_RSS_GB bounds the checker's memory when set, and EQUIV_WRAP runs
