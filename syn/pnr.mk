@@ -15,7 +15,7 @@ PNR_TARGETS   := $(addprefix pnr-,$(PNR_UNITS))
 EQUIV_TARGETS := $(addprefix pnr-equiv-,$(PNR_UNITS))
 
 .PHONY: signoff pnr pnr-equiv pnr-reset pnr-gate pnr-report pnr-readme pnr-top \
-        pnr-top-report pnr-top-equiv $(PNR_TARGETS) $(EQUIV_TARGETS)
+        pnr-top-report pnr-top-equiv pnr-top-net-equiv $(PNR_TARGETS) $(EQUIV_TARGETS)
 
 # Each routed netlist is checked, and the report then fails on any unit that
 # does not pass.
@@ -166,7 +166,7 @@ $(EQUIV_TARGETS): libraries
 # own. Wall time and peak memory are written to usage.txt.
 TOP_EQUIV_DIR        := $(TOP_DIR)/equiv
 PNR_TOP_EQUIV_WALL_S ?= 1800
-PNR_TOP_EQUIV_GB     ?= 14
+PNR_TOP_EQUIV_GB     ?= 8
 
 pnr-top-equiv: TOP = pk_slice
 pnr-top-equiv: JOBS = $(PNR_TOP_JOBS)
@@ -181,6 +181,27 @@ pnr-top-equiv: libraries
 	@$(call equiv_stage,$(TOP_EQUIV_DIR),$(TOP_DIR)/stages,$(TOP_RESULTS)/6_final.v)
 	@echo "equivalence of the routed $(TOP) in $(TOP_EQUIV_DIR)"
 	@$(call equiv_run,$(TOP_EQUIV_DIR))
+
+# Routed slice against its own synthesis
+# The routed netlist of make pnr-top is checked against the synthesized
+# netlist that the layout started from. This proves the layout step alone,
+# and does not replace pnr-top-equiv.
+TOP_NET_EQUIV_DIR := $(TOP_DIR)/net_equiv
+
+pnr-top-net-equiv: TOP = pk_slice
+pnr-top-net-equiv: JOBS = $(PNR_TOP_JOBS)
+pnr-top-net-equiv: EQUIV_CLOCK = pk_clk
+pnr-top-net-equiv: EQUIV_WALL_S = $(PNR_TOP_EQUIV_WALL_S)
+pnr-top-net-equiv: EQUIV_RSS_GB = $(PNR_TOP_EQUIV_GB)
+pnr-top-net-equiv: EQUIV_WRAP = time -v -o usage.txt
+pnr-top-net-equiv: libraries
+	@test -f $(TOP_RESULTS)/6_final.v -a -f $(TOP_DIR)/synth/pk_slice.v || \
+	  { echo "no routed or synthesized netlist of pk_slice, run make pnr-top" >&2; exit 1; }
+	@rm -rf $(TOP_NET_EQUIV_DIR) && mkdir -p $(TOP_NET_EQUIV_DIR)/in
+	@cp $(TOP_DIR)/synth/pk_slice.v $(TOP_NET_EQUIV_DIR)/in/golden.v
+	@cp $(TOP_RESULTS)/6_final.v $(TOP_NET_EQUIV_DIR)/in/net.v
+	@echo "equivalence of the routed $(TOP) with its synthesis in $(TOP_NET_EQUIV_DIR)"
+	@$(call netlist_equiv_run,$(TOP_NET_EQUIV_DIR))
 
 # ----------------------------------------------------------------------------
 # Reset from unknown state
