@@ -1215,9 +1215,8 @@ row order implies.
 5.1 Equivalence
 ---------------
 
-The synthesized slice (``make equiv``) and the routed netlist of every layout
-unit (``make pnr-equiv``) are proved equal to the RTL register by register,
-from the first clock on. A register may hold the complement of its partner,
+The routed netlist of every layout unit (``make pnr-equiv``) is proved equal
+to the RTL register by register, from the first clock on. A register may hold the complement of its partner,
 because the ASAP7 flip-flops with an asynchronous reset have an inverted
 output only. Synthesis removes register bits that keep their reset value in
 every reachable state, such as the unused bits of a masked register field,
@@ -1226,6 +1225,13 @@ reference by an independent proof before the comparison, and the two counts
 of constants are logged side by side. Only a proof
 passes. A difference, no answer or a run that ends at its time budget of
 one hour fails.
+
+The same check of the whole slice fails on this revision, both on the
+synthesized netlist (``make equiv``) and on the routed flat layout (``make
+pnr-top-equiv``). Each ends with no answer and registers left without a
+partner, the rows of the codec's write queue among them, and both are listed
+among the known issues. The routed flat layout is proved equal to the
+synthesized netlist that it started from (``make pnr-top-net-equiv``).
 
 5.2 Netlist simulation
 ----------------------
