@@ -76,36 +76,20 @@ equiv_run = cp $(1)/synth/$(TOP).v $(1)/in/net.v && \
     -F $(FILELIST) $(MACRO_MODELS) \
     -o $(1)/in/rtl.v --findings $(1)/in/findings.txt > $(1)/ref.log 2>&1 && \
   tools/equiv_ref.sh $(TOP) $(1) && \
-  { printf '%s\n' \
-      "input_paths: ['in/ref.v', 'in/net.v']" \
-      "verilog_design1_top: '$(TOP)'" \
-      "verilog_design2_top: '$(TOP)'" \
-      "liberty_files:"; \
-    printf "  - '%s'\n" $(SLOW_LIBS) $(MACRO_LIBS); \
-    printf '%s\n' \
-      "mode: strict" \
-      "registers: paired" \
-      "polarity: either" \
-      "controls: plain" \
-      "golden_x: free" \
-      "coarse_cells: true" \
-      "clock: ['$(EQUIV_CLOCK)']" \
-      "hints: ['in/stages']" \
-      "budget_wall_s: $(EQUIV_WALL_S)" \
-      $(if $(EQUIV_RSS_GB),"budget_rss_gb: $(EQUIV_RSS_GB)") \
-      "threads: $(JOBS)" \
-      "report_json: 'report.json'"; \
-  } > $(1)/job.yaml && \
-  cd $(1) && { $(EQUIV_WRAP) $(EQCHECK) --config job.yaml > equiv.log 2>&1; status=$$?; \
-    grep -o 'Verdict: .*' equiv.log | cut -c1-400; exit $$status; }
+  $(call equiv_check,$(1),in/ref.v,"golden_x: free" "coarse_cells: true" "hints: ['in/stages']")
 
 # $(call netlist_equiv_run,DIR)
 # DIR/in/golden.v, a synthesized netlist, against DIR/in/net.v, its routed
 # layout. Both hold the same register cells under the same names, so they
 # pair by name and no stages are needed.
-netlist_equiv_run = \
+netlist_equiv_run = $(call equiv_check,$(1),in/golden.v,)
+
+# $(call equiv_check,DIR,GOLDEN,LINES)
+# Writes the job of GOLDEN against DIR/in/net.v, with the quoted LINES added,
+# and runs the checker in DIR
+equiv_check = \
   { printf '%s\n' \
-      "input_paths: ['in/golden.v', 'in/net.v']" \
+      "input_paths: ['$(2)', 'in/net.v']" \
       "verilog_design1_top: '$(TOP)'" \
       "verilog_design2_top: '$(TOP)'" \
       "liberty_files:"; \
@@ -115,6 +99,7 @@ netlist_equiv_run = \
       "registers: paired" \
       "polarity: either" \
       "controls: plain" \
+      $(3) \
       "clock: ['$(EQUIV_CLOCK)']" \
       "budget_wall_s: $(EQUIV_WALL_S)" \
       $(if $(EQUIV_RSS_GB),"budget_rss_gb: $(EQUIV_RSS_GB)") \
