@@ -168,13 +168,16 @@ TOP_EQUIV_DIR        := $(TOP_DIR)/equiv
 PNR_TOP_EQUIV_WALL_S ?= 1800
 PNR_TOP_EQUIV_GB     ?= 8
 
-pnr-top-equiv: TOP = pk_slice
-pnr-top-equiv: JOBS = $(PNR_TOP_JOBS)
+TOP_EQUIV_TARGETS := pnr-top-equiv pnr-top-net-equiv
+
+$(TOP_EQUIV_TARGETS): TOP = pk_slice
+$(TOP_EQUIV_TARGETS): JOBS = $(PNR_TOP_JOBS)
+$(TOP_EQUIV_TARGETS): EQUIV_CLOCK = pk_clk
+$(TOP_EQUIV_TARGETS): EQUIV_WALL_S = $(PNR_TOP_EQUIV_WALL_S)
+$(TOP_EQUIV_TARGETS): EQUIV_RSS_GB = $(PNR_TOP_EQUIV_GB)
+$(TOP_EQUIV_TARGETS): EQUIV_WRAP = time -v -o usage.txt
+
 pnr-top-equiv: FILELIST = $(TOP_EQUIV_DIR)/rtl/pk_slice.f
-pnr-top-equiv: EQUIV_CLOCK = pk_clk
-pnr-top-equiv: EQUIV_WALL_S = $(PNR_TOP_EQUIV_WALL_S)
-pnr-top-equiv: EQUIV_RSS_GB = $(PNR_TOP_EQUIV_GB)
-pnr-top-equiv: EQUIV_WRAP = time -v -o usage.txt
 pnr-top-equiv: libraries
 	@test -f $(TOP_RESULTS)/6_final.v -a -d $(TOP_DIR)/stages || \
 	  { echo "no routed netlist or stages of pk_slice, run make pnr-top" >&2; exit 1; }
@@ -188,12 +191,6 @@ pnr-top-equiv: libraries
 # and does not replace pnr-top-equiv.
 TOP_NET_EQUIV_DIR := $(TOP_DIR)/net_equiv
 
-pnr-top-net-equiv: TOP = pk_slice
-pnr-top-net-equiv: JOBS = $(PNR_TOP_JOBS)
-pnr-top-net-equiv: EQUIV_CLOCK = pk_clk
-pnr-top-net-equiv: EQUIV_WALL_S = $(PNR_TOP_EQUIV_WALL_S)
-pnr-top-net-equiv: EQUIV_RSS_GB = $(PNR_TOP_EQUIV_GB)
-pnr-top-net-equiv: EQUIV_WRAP = time -v -o usage.txt
 pnr-top-net-equiv: libraries
 	@test -f $(TOP_RESULTS)/6_final.v -a -f $(TOP_DIR)/synth/pk_slice.v || \
 	  { echo "no routed or synthesized netlist of pk_slice, run make pnr-top" >&2; exit 1; }
