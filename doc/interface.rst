@@ -602,10 +602,11 @@ a valid estimate of the direction of the centre under any level, probe
 distance or limit. Where one side of a setting lies closer to its range end
 than D, both points are placed on the other side, and their sum votes when it
 differs from the reference of the parameter by more than two. A sum of no
-errors votes away from the end against any reference. A setting
-closer than D_FLOOR to an end is probed on its inward side in the same way,
-and steps only away from that end. A one-sided sum with no reference to meet
-becomes the reference only if it exceeds two.
+errors votes away from the end against any reference, except a sum that is
+averaged into a new reference. A setting closer than D_FLOOR to an end is
+probed on its inward side in the same way, and steps only away from that
+end. A one-sided sum with no reference to meet becomes the reference only if
+it exceeds two.
 Otherwise it casts no vote, and the next one-sided points of that parameter
 are placed one step further from the setting, past D, until a sum exceeds two.
 The next two one-sided sums after a reference is taken this way cast no vote
