@@ -1216,9 +1216,9 @@ row order implies.
 ---------------
 
 The routed netlist of every layout unit (``make pnr-equiv``) is proved equal
-to the RTL register by register, from the first clock on. A register may hold the complement of its partner,
-because the ASAP7 flip-flops with an asynchronous reset have an inverted
-output only. Synthesis removes register bits that keep their reset value in
+to the RTL register by register, from the first clock on. A register may hold
+the complement of its partner, because the ASAP7 flip-flops with an
+asynchronous reset have an inverted output only. Synthesis removes register bits that keep their reset value in
 every reachable state, such as the unused bits of a masked register field,
 and registers that no output reads. The same bits are removed from the
 reference by an independent proof before the comparison, and the two counts
